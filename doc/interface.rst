@@ -1,0 +1,536 @@
+Queenstown-LOB interface
+========================
+
+Queenstown-LOB keeps full-depth order books for up to 16 instruments (books) and
+the Black-Scholes deltas of up to 4,096 option strikes written on them. Order
+events enter on one AXI4-Stream port. Level records and deltas leave on two
+more. The host configures the block through AXI4-Lite. This note fixes what is
+seen at those ports, in enough detail to build a reference model from it.
+
+All sizes below are the full-size build. The small build used by the formal
+proofs has 2 books, 64 ticks in leaf words of 8, 16 order entries with a
+4-entry CAM, and 8 strikes in blocks of 4. Port formats do not change with the
+build.
+
+Clock and reset
+---------------
+
+The block has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. Every output is defined from the first clock edge with reset
+asserted. After reset is released the order table is swept empty, which takes
+one cycle for each set of one half (8,192 cycles), and ``o_ev_tready`` stays
+low until the sweep is done. ``STATUS.INIT_DONE`` shows the same.
+
+Ports
+-----
+
+=====================  =====  =====  ===============================================
+Port                   Dir    Width  Meaning
+=====================  =====  =====  ===============================================
+i_clk                  in     1      clock
+i_rst_n                in     1      synchronous reset, active low
+i_ev_tvalid            in     1      event beat valid
+o_ev_tready            out    1      event beat accepted
+i_ev_tdata             in     128    order ID, price, quantity
+i_ev_tuser             in     100    sequence, instrument, side, type
+i_ev_tid               in     2      feed
+o_lvl_tvalid           out    1      level beat valid
+i_lvl_tready           in     1      level beat accepted
+o_lvl_tdata            out    256    two level records
+o_lvl_tuser            out    144    sequence, bests, book, feed, flags
+o_dlt_tvalid           out    1      delta beat valid
+i_dlt_tready           in     1      delta beat accepted
+o_dlt_tdata            out    128    two strike deltas
+o_dlt_tuser            out    80     sequence, book, generation, bank
+s_axil_awvalid         in     1      AXI4-Lite write address
+s_axil_awready         out    1
+s_axil_awaddr          in     16
+s_axil_wvalid          in     1      AXI4-Lite write data
+s_axil_wready          out    1
+s_axil_wdata           in     32
+s_axil_wstrb           in     4
+s_axil_bvalid          out    1      AXI4-Lite write response
+s_axil_bready          in     1
+s_axil_bresp           out    2
+s_axil_arvalid         in     1      AXI4-Lite read address
+s_axil_arready         out    1
+s_axil_araddr          in     16
+s_axil_rvalid          out    1      AXI4-Lite read data
+s_axil_rready          in     1
+s_axil_rdata           out    32
+s_axil_rresp           out    2
+o_irq                  out    1      an enabled bit of IRQ_STATUS is set
+=====================  =====  =====  ===============================================
+
+The three streams follow AXI4-Stream. A beat moves when valid and ready are
+both high, and a valid beat holds its content until it moves. The two output
+ports accept backpressure at any time. Backpressure on the outputs stops the
+input before any record or delta is lost.
+
+Event stream
+------------
+
+One event is one beat.
+
+=========  ==========  ===========================================================
+Signal     Bits        Field
+=========  ==========  ===========================================================
+TDATA      63:0        order ID
+TDATA      95:64       price in ticks, unsigned
+TDATA      127:96      quantity, unsigned
+TUSER      63:0        feed sequence, unsigned
+TUSER      95:64       instrument
+TUSER      96          side (0 bid, 1 ask)
+TUSER      99:97       type
+TID        1:0         feed
+=========  ==========  ===========================================================
+
+==========  ====  ===============================================================
+Type        Code  Action on the book
+==========  ====  ===============================================================
+add         0     insert order (ID, side, price, quantity)
+modify      1     replace price and quantity of a live order, keeping its side
+delete      2     remove a live order
+execute     3     reduce a live order by the quantity, removing it at zero
+clear-book  4     remove every order of the book and clear its stale flag
+==========  ====  ===============================================================
+
+Codes 5 to 7 are counted as BAD_TYPE on the feed and dropped. The fields that
+an event type does not use are ignored. The side of a modify, delete or
+execute is taken from the live order, not from the beat.
+
+The input accepts one beat a cycle into a 16-beat FIFO and issues one event
+every 2 cycles into the book pipeline. At a sustained rate of one event every
+2 cycles ``o_ev_tready`` stays high. Bursts of up to 16 back-to-back beats are
+absorbed. It falls only while the FIFO is full, which needs a sustained rate
+above one event every 2 cycles or backpressure on an output.
+
+Processing an event
+-------------------
+
+Each event is handled in three steps, in this order.
+
+1. Book command. The head of the feed's book-command FIFO is applied if it is
+   due (see Commands). At most one book command is applied per event.
+2. Sequence check, per feed. The first event of a feed after reset or after
+   ``CTRL.RESYNC`` sets the baseline and is accepted. Afterwards an event whose
+   sequence equals the expected one is accepted. A higher sequence is a gap. It
+   is counted (GAP), marks every book bound to the feed stale, and the event is
+   accepted. A lower sequence (old or duplicate) is counted (OLD) and dropped.
+   An accepted event sets the expected sequence to its own plus one.
+3. Subscription and book update. An accepted event whose (feed, instrument) is
+   bound to a book acts on that book. An unbound one is counted (UNSUB) and
+   dropped.
+
+Only accepted events carry book or sched commands and give refresh stamps. An
+event dropped for any reason still passes through the pipeline in its slot.
+
+Order table
+-----------
+
+Orders are keyed by (book, order ID). The table has two halves of 8,192 sets of
+4 ways and a 32-entry CAM. Half 0 indexes with ``fold0`` and half 1 with
+``fold1`` of the order ID, each taken to its low 13 bits (its low 1 bit in the
+small build). With ``c0 = id[12:0]``, ``c1 = id[25:13]``, ``c2 = id[38:26]``,
+``c3 = id[51:39]`` and ``c4 = {0, id[63:52]}``, and ``rotl(x, n)`` a left
+rotation of a 13-bit value::
+
+    fold0 = c0 ^ c1 ^ c2 ^ c3 ^ c4
+    fold1 = rotl(c0, 7) ^ rotl(c1, 2) ^ rotl(c2, 11) ^ rotl(c3, 5) ^ rotl(c4, 9)
+
+An add goes to the candidate set with more free ways (half 0 on a tie), into
+its lowest free way, and to the lowest free CAM entry when both candidate sets
+are full. A way or CAM entry is free if it is empty or holds an order of a book
+whose epoch has since advanced. An entry never moves once placed. The reference
+model places orders by this rule, and so predicts exactly when an add finds the
+table full.
+
+The capacity measured by the reference model (``make capacity``) for one book
+filled with adds until the first is refused:
+
+================================  =========================================
+Order IDs                         Orders placed before the first refusal
+================================  =========================================
+sequential from 0                 see Measured results in the README
+uniformly random 64-bit           see Measured results in the README
+================================  =========================================
+
+Order events
+------------
+
+================  ============================================  =====================
+Event             Outcome                                       Counted, book stale
+================  ============================================  =====================
+add               key live: dropped                             DUP_ADD
+add               quantity 0: dropped                           QTY
+add               both candidate sets and CAM full: dropped     FULL
+add               inserted, level +quantity, +1 order           no
+modify            key not live: dropped                         UNKNOWN
+modify            quantity 0: dropped, order unchanged          QTY
+modify            same price: level +(new - old), orders same   no
+modify            new price: old level -old and -1 order, new   no
+                  level +new and +1 order
+delete            key not live: dropped                         UNKNOWN
+delete            removed, level -quantity, -1 order            no
+execute           key not live: dropped                         UNKNOWN
+execute           quantity 0: dropped                           QTY
+execute           below live: level -quantity                   no
+execute           equal to live: removed, level -q, -1 order    no
+execute           above live: removed, level -live, -1 order    QTY
+clear-book        all orders of the book removed, levels empty  no, stale cleared
+================  ============================================  =====================
+
+The checks are made in the order listed for each type. Back-to-back events on
+one order, or on orders of one set, see each other's results exactly as if each
+event completed before the next one started. Double deletes therefore count as
+UNKNOWN, and two adds to one set never take the same way.
+
+Ladder and window
+-----------------
+
+Each book has a window of 4,096 ticks, ``[base, base + 4096)``, with ``base`` a
+multiple of 64 set when the instrument is added. A price inside the window maps
+to level ``price mod 4096``. An order whose price lies outside the window is
+kept in the order table but changes no level and gives no level record. A level
+holds the sum of the quantities of its live orders (49 bits) and their number
+(17 bits), which cannot overflow with the table and CAM full.
+
+Level stream
+------------
+
+A level beat carries up to two records, record 0 in TDATA[127:0] and record 1
+in TDATA[255:128]. A record whose kind is 0 is empty. Record 1 is used only
+when record 0 is.
+
+=========  ========  =============================================================
+Field      Bits      Meaning
+=========  ========  =============================================================
+price      31:0      price of the level in ticks
+quantity   80:32     live quantity of the level after the event
+orders     97:81     live orders of the level after the event
+side       98        0 bid, 1 ask
+kind       103:100   0 none, 1 level, 2 clear, 3 command, 4 snapshot, 5 slide done
+tag        111:104   command tag (command records)
+status     115:112   command status (command records)
+=========  ========  =============================================================
+
+Unused and reserved bits are zero.
+
+===========  =========  ==========================================================
+TUSER        Bits       Meaning
+===========  =========  ==========================================================
+sequence     63:0       feed sequence of the event in whose slot the beat was made
+best bid     95:64      best bid price after the slot, 0 when the bid side is empty
+best ask     127:96     best ask price after the slot, 0 when the ask side is empty
+book         131:128    book the beat describes
+feed         133:132    feed of the event
+flags        141:134    book flags after the slot
+===========  =========  ==========================================================
+
+======  ==============================================================
+Flag    Meaning
+======  ==============================================================
+0       stale
+1       bid side empty
+2       ask side empty
+3       locked, best bid equals best ask
+4       crossed, best bid above best ask
+5       bid side waiting for a slide fold (window flag)
+6       ask side waiting for a slide fold (window flag)
+======  ==============================================================
+
+Beats are made per slot, in slot order:
+
+* A slot that applied a book command gives a command beat with one command
+  record (kind 3, the command's tag and status) for the command's book.
+* A slot whose event acts on a book gives one event beat for that book. An add,
+  delete or execute gives one level record if the price is in the window and
+  none otherwise. A modify gives one record if the price is unchanged, and a
+  record for the old level then one for the new level if it moves, each only
+  if in the window. A clear-book gives one clear record (kind 2). An event
+  dropped by the order table (a counted error) gives a beat with no records, so
+  the stale flag is seen.
+
+A level record holds the state of the level after the slot's operation on it,
+and a level that empties is reported with quantity 0 and 0 orders. Slots
+dropped before the book (old sequence, unbound instrument, bad type) give no
+beat. When a slot gives both beats the command beat comes first, and both carry
+the flags and bests of their book after the whole slot.
+
+Deltas
+------
+
+Every strike has, per bank, the parameters ``ln K``, ``1/(sigma*sqrt(T))`` and
+``c``, and an active window ``[lo, hi]`` of ln S. The host computes them and
+scales them as follows.
+
+=================  =====================  ========================================
+Quantity           Format                 Meaning
+=================  =====================  ========================================
+ln S               signed Q5.26, 32 bits  natural log of the mid in half ticks
+ln K               signed Q5.26, 32 bits  ln(strike / half-tick size)
+inverse mantissa   unsigned, 18 bits      M, with M * 2^-SH = (128/3)/(sigma*sqrt(T))
+inverse shift      unsigned, 6 bits       SH
+c                  signed Q10.21, 32 bits (128/3) * (r + sigma^2/2) * T / (sigma*sqrt(T))
+window lo, hi      signed Q5.26, 32 bits  outside [lo, hi] the call delta is at a rail
+call, put delta    signed Q1.15, 16 bits  call = N(d1), put = call - 1
+=================  =====================  ========================================
+
+The block computes, with every intermediate exact in two's complement:
+
+1. Mid. ``mid = bid + ask`` in half ticks (33 bits). A book has a mid only when
+   both sides are non-empty, the book is not crossed and ``mid >= 1``. A locked
+   book has a mid.
+2. ln S. ``e`` is the position of the leading one of ``mid`` (0 to 32) and
+   ``n = mid << (32 - e)`` (33 bits, bit 32 set). With ``i = n[31:22]`` and
+   ``f = n[21:0]``, ``ln S = e * L[1024] + L[i] + floor((L[i+1] - L[i]) * f / 2^22)``,
+   where ``L[k] = round(ln(1 + k/1024) * 2^26)`` for k = 0 to 1,024.
+3. d1. ``diff`` is ``ln S - ln K`` saturated to 32 bits signed. ``p = diff * M``
+   (50 bits signed). ``q = floor(p / 2^(SH + 5))`` saturated to 32 bits signed.
+   ``d1 = q + c`` saturated to 32 bits signed. d1 is in units of the CDF segment
+   width 3/128, with 21 fraction bits.
+4. N(d1). ``a = |d1|`` (saturated at 2^31 - 1). If ``a >= 2^29`` then
+   ``P = 2^20``. Otherwise with ``j = a[28:21]`` and ``g = a[20:5]``,
+   ``P = T[j] + floor((T[j+1] - T[j]) * g / 2^16)``, where
+   ``T[k] = round(Phi(3k/128) * 2^20)`` for k = 0 to 256 and Phi is the standard
+   normal CDF. ``N = P`` for ``d1 >= 0`` and ``N = 2^20 - P`` otherwise.
+5. Deltas. ``call = min(32767, floor((N + 16) / 32))`` and
+   ``put = call - 32768``.
+
+A call delta of 0 is the low rail and 32,767 the high rail. The put delta is
+``call - 32768`` exactly, so at the high rail it reads -1 (-0.00003). With these
+formats the error against the double-precision delta is below 1.0e-4 wherever
+sigma*sqrt(T) is at least 0.005.
+
+When a strike is refreshed
+--------------------------
+
+A strike is dirty for a new ln S when any of these hold:
+
+* ln S lies inside its window of the active bank, ``lo <= ln S <= hi``;
+* its last result was at no rail;
+* its last result was at the low rail and ``ln S > hi``, or at the high rail and
+  ``ln S < lo``.
+
+A strike that has never returned a result since it was added is at no rail.
+On a new ln S of a book, every dirty strike of the book's chain is computed.
+A bank swap, a strike add or the book's stale flag clearing also marks strikes
+dirty regardless of window: the whole chain for a swap or a clear, and the
+added strikes for an add. Nothing is computed for a stale book or a book
+without a mid. Its dirty strikes wait and are computed once it is neither.
+
+A computed result is emitted if its call delta differs from the last one
+emitted for the strike, or if the strike has emitted nothing since it was
+added. A new ln S that arrives while a refresh is running restarts it at the
+new value, so every strike of the chain is computed again at the new value if
+it is dirty for it. A strike's emitted stamps strictly increase, and after the
+last change every emitted delta equals the value computed from the last ln S
+and the active bank.
+
+Delta stream
+------------
+
+Each delta beat carries the results of one dispatch, one even strike in lane 0
+(TDATA[63:0]) and one odd strike in lane 1 (TDATA[127:64]), both of one book,
+one stamp and one bank.
+
+=========  ========  =============================================================
+Field      Bits      Meaning
+=========  ========  =============================================================
+call       15:0      call delta, signed Q1.15
+put        31:16     put delta, signed Q1.15
+strike     43:32     strike index
+valid      44        the lane carries a delta
+=========  ========  =============================================================
+
+===========  ========  ==========================================================
+TUSER        Bits      Meaning
+===========  ========  ==========================================================
+sequence     63:0      stamp: sequence of the event whose slot caused the refresh
+book         67:64     book (underlier)
+generation   75:68     generation of the bank the parameters came from
+bank         76        bank the parameters came from
+===========  ========  ==========================================================
+
+A beat is sent only if at least one lane is valid. The stamp of a refresh is
+the sequence of the accepted event in whose slot the new ln S, the command or
+the stale clear arrived.
+
+Latency and throughput
+----------------------
+
+======================================================  ===================
+Figure                                                  Requirement
+======================================================  ===================
+event beat accepted to first delta beat of its stamp    40 cycles at most
+event beat accepted to last delta of a 256-strike       170 cycles at most
+chain, 128 even and 128 odd, engine idle
+sustained event rate with no backpressure               one every 2 cycles
+======================================================  ===================
+
+The lanes are bound to strike parity, so a chain with E even and O odd strikes
+takes about ``37 + max(E, O)`` cycles. The host should place each chain's
+strikes evenly between even and odd indexes. Refreshes of different books share
+the lanes block by block in turn.
+
+Commands
+--------
+
+Commands are queued through registers and take effect at a named feed
+sequence or, when immediate, with the next accepted event of their feed.
+
+Book commands wait in a 4-entry FIFO per feed. The head is applied in the slot
+of the first accepted event of its feed whose sequence is at least the
+command's (any accepted event of the feed, if immediate), just before that
+event. A push is refused with SLVERR when the FIFO is full or when a named
+command's sequence is not above that of the last named command pushed for its
+feed since reset.
+
+=============  ====  =====================================================  =================
+Command        Kind  Effect                                                 Refused when
+=============  ====  =====================================================  =================
+add instrument 0     bind (feed, instrument) to the book, window base from  book bound, or the
+                     BCMD_BASE with the low 6 bits taken as 0, book empty,  pair bound (BOUND)
+                     not stale
+remove         1     unbind the book, book empty, not stale                 book not bound to
+instrument                                                                  the feed (UNBOUND)
+slide          2     move the book's window (not built yet, see README)     always (SLIDE_ARG)
+stale clear    3     clear the book's stale flag                            book not bound to
+                                                                            the feed (UNBOUND)
+=============  ====  =====================================================  =================
+
+A refused book command is counted (CMD_REJ) on its book and reported with its
+status in its command record.
+
+Sched commands wait in an 8-entry FIFO per feed and are applied by the slot
+token of the first accepted event of their feed whose sequence is at least the
+command's (the next accepted event, if immediate). One sched command is applied
+per accepted event, so commands that name one sequence are applied in the slots
+of consecutive events. The command and that event's own mid change are served
+as one refresh, stamped with that event's sequence. A push is refused with
+SLVERR when the FIFO is full or when a named command's sequence is below that
+of the last named command pushed for its feed.
+
+=============  ====  =====================================================  =================
+Command        Kind  Effect                                                 Refused when
+=============  ====  =====================================================  =================
+bank swap      0     flip the book's active bank, generation + 1 (mod 256), never
+                     mark the whole chain dirty
+add strike     1     strike joins the book's chain, block claimed if free,  block owned by
+                     marked dirty, emits its first result in any case       another book
+remove strike  2     strike leaves its chain, in-flight results dropped     never
+add block      3     add strike for each strike of SCMD_MASK in the block   block owned by
+                                                                            another book
+remove block   4     remove every strike of the block and free the block    never
+=============  ====  =====================================================  =================
+
+A strike that is added while already in a chain is removed and added again.
+A refused sched command is counted (CMD_REJ) on its book.
+
+Parameter writes
+----------------
+
+The host stages a strike's parameters and window in PRM registers and writes
+PRM_WRITE. A write to a strike's bank is refused with SLVERR when the strike is
+in a chain and the bank is the active bank of its book. Writes go to the
+shadow bank while trading and take effect at the next bank swap. A write that
+meets an in-flight computation reading the same strike and bank waits until
+that computation has read its parameters, so no result mixes parameters of two
+writes.
+
+Registers
+---------
+
+All registers are 32 bits. Reads of unmapped addresses return 0 and writes to
+them are ignored, both with OKAY. Reserved bits read as 0. The block takes one
+write and one read at a time, and the write address and data may arrive in
+either order.
+
+========  ================  ======  =================================================
+Offset    Name              Access  Fields
+========  ================  ======  =================================================
+0x000     ID                RO      0x514C4231
+0x004     SIZE0             RO      [7:0] books, [15:8] feeds, [23:16] lanes
+0x008     SIZE1             RO      [15:0] strikes, [31:16] ticks
+0x00C     CTRL              WO      [3:0] RESYNC per feed, [8] COUNTER_CLEAR
+0x010     STATUS            RO      [0] INIT_DONE, [7:4] book FIFO empty per feed,
+                                    [11:8] sched FIFO empty per feed
+0x014     IRQ_STATUS        RW1C    see below
+0x018     IRQ_ENABLE        RW      same bits as IRQ_STATUS
+0x01C     STALE             RO      [15:0] stale flag per book
+0x020     BOUND             RO      [15:0] book bound to an instrument
+0x024     BCMD_DONE         RO      last applied book command: [7:0] tag,
+                                    [11:8] status, [31] one applied since reset
+0x028     SCMD_DONE         RO      last applied sched command, same fields
+0x040     BCMD_SEQ_LO       RW      sequence [31:0]
+0x044     BCMD_SEQ_HI       RW      sequence [63:32]
+0x048     BCMD_INSTR        RW      instrument
+0x04C     BCMD_BASE         RW      window base
+0x050     BCMD_SHIFT        RW      [12:0] signed shift in ticks
+0x054     BCMD_PUSH         WO      [1:0] kind, [2] immediate, [5:4] feed,
+                                    [11:8] book, [23:16] tag
+0x060     SCMD_SEQ_LO       RW      sequence [31:0]
+0x064     SCMD_SEQ_HI       RW      sequence [63:32]
+0x068     SCMD_TARGET       RW      [11:0] strike, or block for block kinds
+0x06C     SCMD_MASK         RW      [15:0] strikes of the block
+0x070     SCMD_PUSH         WO      [2:0] kind, [3] immediate, [5:4] feed,
+                                    [11:8] book, [23:16] tag
+0x080     PRM_STRIKE        RW      [11:0] strike, [16] bank
+0x084     PRM_LNK           RW      ln K
+0x088     PRM_INV           RW      [17:0] mantissa, [29:24] shift
+0x08C     PRM_C             RW      c
+0x090     PRM_WLO           RW      window lo
+0x094     PRM_WHI           RW      window hi
+0x098     PRM_WRITE         WO      [0] write parameters, [1] write window
+0x09C     PRM_STATE         RO      for PRM_STRIKE: [0] in a chain, [1] block owned,
+                                    [7:4] owner book, [8] owner's active bank
+0x100+4b  BOOK_STATE        RO      book b: [7:0] generation, [8] active bank,
+                                    [9] bound, [10] stale, [13:12] feed
+0x200+16f FEED_CNT          RO      feed f: +0 GAP, +4 OLD, +8 UNSUB, +12 BAD_TYPE
+0x400+32b BOOK_CNT          RO      book b: +0 UNKNOWN, +4 DUP_ADD, +8 FULL, +12 QTY,
+                                    +16 CMD_REJ
+========  ================  ======  =================================================
+
+Counters are 32 bits, saturate at 0xFFFFFFFF and clear on CTRL.COUNTER_CLEAR.
+A count and a clear in the same cycle leave the counter at 0. CTRL bits are
+pulses and read as 0. RESYNC makes the next event of the feed set a new
+baseline.
+
+=====  ============  ================================================
+Bit    IRQ source    Set when
+=====  ============  ================================================
+0      STALE         a book's stale flag is set
+1      GAP           a sequence gap is counted
+2      OLD           an old or duplicate sequence is counted
+3      UNSUB         an unbound instrument is counted
+4      ORDER         UNKNOWN, DUP_ADD, FULL, QTY or BAD_TYPE is counted
+5      CMD_REJECT    a book or sched command is refused when applied
+6      BCMD_DONE     a book command is applied or refused
+7      SCMD_DONE     a sched command is applied or refused
+=====  ============  ================================================
+
+A source that sets a bit in the same cycle that the host clears it leaves the
+bit set. ``o_irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)``.
+
+Requests that meet
+------------------
+
+=============================================  ====================================
+Case                                           Outcome
+=============================================  ====================================
+two events on one order, back to back          the second sees the first's result
+two adds to one set in flight                  different ways, or the CAM
+modify moving an order across the best while   best after the slot is exact, both
+a delete empties the old best                  level records reported
+a level emptied and refilled in one slot       one record per operation, in order
+book command and event in one slot             command first
+clear-book and an in-flight add of the book    the add lands before the clear
+new ln S during a refresh                      restart at the new value
+sched command and mid change in one slot       one refresh, the event's stamp
+strike added in the slot of a mid change       computed with that mid, emitted
+strike removed with a result in flight         the result is dropped
+host parameter write and a bank swap           the host must wait for SCMD_DONE
+                                               before writing the new shadow bank
+host counter clear and a count                 counter reads 0
+host IRQ clear and a new source                bit stays set
+=============================================  ====================================

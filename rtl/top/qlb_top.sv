@@ -1,0 +1,238 @@
+// Queenstown-LOB top level: order books and delta refresh.
+module qlb_top
+  import qlb_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // EVENT STREAM
+    input  logic                   i_ev_tvalid,
+    output logic                   o_ev_tready,
+    input  logic [EV_DATA_W-1:0]   i_ev_tdata,
+    input  logic [EV_USER_W-1:0]   i_ev_tuser,
+    input  logic [1:0]             i_ev_tid,
+    // LEVEL STREAM
+    output logic                   o_lvl_tvalid,
+    input  logic                   i_lvl_tready,
+    output logic [LVL_DATA_W-1:0]  o_lvl_tdata,
+    output logic [LVL_USER_W-1:0]  o_lvl_tuser,
+    // DELTA STREAM
+    output logic                   o_dlt_tvalid,
+    input  logic                   i_dlt_tready,
+    output logic [DLT_DATA_W-1:0]  o_dlt_tdata,
+    output logic [DLT_USER_W-1:0]  o_dlt_tuser,
+    // AXI4-LITE
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [3:0]             s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [1:0]             s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [1:0]             s_axil_rresp,
+    output logic                   o_irq
+);
+
+  // BOOK PIPELINE
+  slot_t                        slot;
+  slot_meta_t                   ot_meta;
+  lop_t                         ot_lop;
+  slot_meta_t                   ld_meta;
+  lvl_upd_t                     ld_upd;
+  occ_upd_t                     ld_occ;
+  book_token_t                  book_token;
+  mid_token_t                   mid_token;
+  logic                         init_done;
+  logic [1:0]                   lvl_credit;
+  book_vec_t                    stale;
+
+  // DELTA PIPELINE
+  dispatch_t                    dispatch;
+  prm_wr_t                      lane_prm_wr;
+  strike_evt_t                  strike_evt;
+  lane_result_t [NUM_LANES-1:0] lane_result;
+  logic [1:0]                   dlt_credit;
+
+  // HOST
+  logic [NUM_FEEDS-1:0]         resync;
+  logic                         bcmd_valid;
+  bcmd_t                        bcmd;
+  logic                         bcmd_accept;
+  logic [NUM_FEEDS-1:0]         bcmd_empty;
+  cmd_done_t                    bcmd_done;
+  book_vec_t                    bound;
+  feed_t [NUM_BOOKS-1:0]        book_feed;
+  logic                         scmd_valid;
+  scmd_t                        scmd;
+  logic                         scmd_accept;
+  logic [NUM_FEEDS-1:0]         scmd_empty;
+  cmd_done_t                    scmd_done;
+  prm_wr_t                      host_prm_wr;
+  logic                         prm_wr_done;
+  logic                         prm_wr_ok;
+  strike_t                      state_strike;
+  logic [31:0]                  strike_state;
+  gen_t [NUM_BOOKS-1:0]         gen;
+  book_vec_t                    active_bank;
+  cnt_evt_t [NUM_CNT_SRC-1:0]   cnt;
+
+  qlb_ingress u_ingress (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ev_tvalid  (i_ev_tvalid),
+      .o_ev_tready  (o_ev_tready),
+      .i_ev_tdata   (i_ev_tdata),
+      .i_ev_tuser   (i_ev_tuser),
+      .i_ev_tid     (i_ev_tid),
+      .i_init_done  (init_done),
+      .i_lvl_credit (lvl_credit),
+      .i_slot_hold  (1'b0),
+      .o_slot       (slot),
+      .i_resync     (resync),
+      .i_bcmd_valid (bcmd_valid),
+      .i_bcmd       (bcmd),
+      .o_bcmd_accept(bcmd_accept),
+      .o_bcmd_empty (bcmd_empty),
+      .o_bcmd_done  (bcmd_done),
+      .o_bound      (bound),
+      .o_book_feed  (book_feed),
+      .o_cnt_feed   (cnt[0]),
+      .o_cnt_cmd    (cnt[1])
+  );
+
+  qlb_order_table u_order_table (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_slot     (slot),
+      .o_init_done(init_done),
+      .o_meta     (ot_meta),
+      .o_lop      (ot_lop),
+      .o_cnt      (cnt[2])
+  );
+
+  qlb_ladder u_ladder (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_meta (ot_meta),
+      .i_lop  (ot_lop),
+      .o_meta (ld_meta),
+      .o_upd  (ld_upd),
+      .o_occ  (ld_occ),
+      .o_cnt  (cnt[3])
+  );
+
+  qlb_best u_best (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_meta      (ld_meta),
+      .i_upd       (ld_upd),
+      .i_occ       (ld_occ),
+      .o_lvl_tvalid(o_lvl_tvalid),
+      .i_lvl_tready(i_lvl_tready),
+      .o_lvl_tdata (o_lvl_tdata),
+      .o_lvl_tuser (o_lvl_tuser),
+      .o_lvl_credit(lvl_credit),
+      .o_token     (book_token),
+      .o_stale     (stale)
+  );
+
+  qlb_mid_log u_mid_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_token(book_token),
+      .o_token(mid_token)
+  );
+
+  qlb_sched u_sched (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_token       (mid_token),
+      .i_scmd_valid  (scmd_valid),
+      .i_scmd        (scmd),
+      .o_scmd_accept (scmd_accept),
+      .o_scmd_empty  (scmd_empty),
+      .o_scmd_done   (scmd_done),
+      .o_cnt         (cnt[4]),
+      .i_prm_wr      (host_prm_wr),
+      .o_prm_wr_done (prm_wr_done),
+      .o_prm_wr_ok   (prm_wr_ok),
+      .i_state_strike(state_strike),
+      .o_state       (strike_state),
+      .o_gen         (gen),
+      .o_active_bank (active_bank),
+      .o_prm_wr      (lane_prm_wr),
+      .o_strike_evt  (strike_evt),
+      .o_dispatch    (dispatch),
+      .i_dlt_credit  (dlt_credit),
+      .i_result      (lane_result)
+  );
+
+  qlb_delta u_delta (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dispatch  (dispatch),
+      .i_prm_wr    (lane_prm_wr),
+      .i_strike_evt(strike_evt),
+      .o_result    (lane_result),
+      .o_dlt_tvalid(o_dlt_tvalid),
+      .i_dlt_tready(i_dlt_tready),
+      .o_dlt_tdata (o_dlt_tdata),
+      .o_dlt_tuser (o_dlt_tuser),
+      .o_dlt_credit(dlt_credit)
+  );
+
+  qlb_cfg u_cfg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .o_irq         (o_irq),
+      .o_resync      (resync),
+      .o_bcmd_valid  (bcmd_valid),
+      .o_bcmd        (bcmd),
+      .i_bcmd_accept (bcmd_accept),
+      .i_bcmd_empty  (bcmd_empty),
+      .i_bcmd_done   (bcmd_done),
+      .i_bound       (bound),
+      .i_book_feed   (book_feed),
+      .i_init_done   (init_done),
+      .o_scmd_valid  (scmd_valid),
+      .o_scmd        (scmd),
+      .i_scmd_accept (scmd_accept),
+      .i_scmd_empty  (scmd_empty),
+      .i_scmd_done   (scmd_done),
+      .o_prm_wr      (host_prm_wr),
+      .i_prm_wr_done (prm_wr_done),
+      .i_prm_wr_ok   (prm_wr_ok),
+      .o_state_strike(state_strike),
+      .i_state       (strike_state),
+      .i_gen         (gen),
+      .i_active_bank (active_bank),
+      .i_stale       (stale),
+      .i_cnt         (cnt)
+  );
+
+endmodule
