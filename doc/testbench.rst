@@ -74,8 +74,11 @@ Line                                             Meaning
 
 Every received delta must match a ``V`` line, its stamp must be above the
 previous stamp of its strike, and its call must differ from the previous call
-emitted by the strike unless the model marked that emission with ``M``. At the
-end every ``M`` must have been seen and every ``F`` must hold.
+emitted by the strike unless the delta matches an ``M`` line. A stamp that has
+any ``M`` line is exact: the deltas received with that stamp must be exactly
+its ``M`` lines, no more and no fewer. The model writes ``M`` lines only for
+refreshes that cannot be restarted, because the next mid change of the book
+comes after the refresh has ended. At the end every ``F`` must hold.
 
 Expected error file (``CASE.err``)
 ----------------------------------
