@@ -151,8 +151,8 @@ filled with adds until the first is refused:
 ================================  =========================================
 Order IDs                         Orders placed before the first refusal
 ================================  =========================================
-sequential from 0                 see Measured results in the README
-uniformly random 64-bit           see Measured results in the README
+sequential from 0                 65,568 (every way and every CAM entry)
+uniformly random 64-bit           44,868 (fixed seed)
 ================================  =========================================
 
 Order events
@@ -529,6 +529,9 @@ new ln S during a refresh                      restart at the new value
 sched command and mid change in one slot       one refresh, the event's stamp
 strike added in the slot of a mid change       computed with that mid, emitted
 strike removed with a result in flight         the result is dropped
+sched command due while four strike            applied with a later accepted event
+operations of earlier commands wait            of its feed, with that event's stamp
+host parameter write and a strike operation    the write waits until it is applied
 host parameter write and a bank swap           the host must wait for SCMD_DONE
                                                before writing the new shadow bank
 host counter clear and a count                 counter reads 0

@@ -153,7 +153,7 @@ package qlb_pkg;
   } cmd_status_e;
 
   typedef struct packed {
-    logic [15:0] reserved;
+    logic [11:0] reserved;
     logic [3:0]  status;
     tag_t        tag;
     rec_kind_e   kind;
@@ -440,9 +440,7 @@ package qlb_pkg;
 
   // ORDER-ID HASH FOLDS
   function automatic logic [12:0] rotl13(logic [12:0] value, int amount);
-    logic [25:0] twice;
-    twice = {value, value} << (amount % 13);
-    return twice[25:13];
+    return (value << amount) | (value >> (13 - amount));
   endfunction
 
   function automatic logic [12:0] hash_fold0(order_id_t id);

@@ -1,0 +1,66 @@
+# Queenstown-LOB build and test entry points
+SHELL      := /bin/bash
+BUILD      := build
+RTL_F      := rtl/qlb.f
+VLT        := rtl/lint/verilator.vlt
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+export TMPDIR := /tmp
+
+.PHONY: all ci lint elab test unit cases capacity clean
+
+all: lint elab test
+
+ci: lint elab test
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module qlb_top
+	$(VERILATOR) --lint-only -Wall -DQLB_SMALL $(VLT) -F $(RTL_F) --top-module qlb_top
+	$(SLANG) -Wextra -F $(RTL_F) --top qlb_top
+	$(SLANG) -Wextra -DQLB_SMALL -F $(RTL_F) --top qlb_top
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/full.log -p "script syn/elab.ys"
+	$(YOSYS) -q -l $(BUILD)/elab/small.log -p "read_slang -DQLB_SMALL -DSYNTHESIS -F $(RTL_F) --top qlb_top; script syn/elab_checks.ys"
+
+# TESTS
+UNITS := ingress_cfg order_table ladder best sched delta
+
+test: unit tb-test
+
+unit: $(addprefix unit-,$(UNITS))
+
+unit-ingress_cfg:
+	dv/unit/ingress_cfg/run.sh $(BUILD)/unit/ingress_cfg
+
+unit-order_table:
+	dv/unit/order_table/run.sh $(BUILD)/unit/order_table
+
+unit-ladder:
+	$(MAKE) -C dv/unit/ladder test BUILD=$(abspath $(BUILD))/unit/ladder
+
+unit-best:
+	$(MAKE) -C dv/unit/best test BUILD=$(abspath $(BUILD))/unit/best
+
+unit-sched:
+	dv/unit/sched/run.sh $(BUILD)/unit/sched
+
+unit-delta:
+	dv/unit/delta/run.sh $(abspath $(BUILD))/unit/delta
+
+include dv/tb/tb.mk
+
+# MODEL
+cases:
+	$(PYTHON) dv/model/gen_cases.py
+
+capacity:
+	$(PYTHON) dv/model/capacity.py
+
+clean:
+	rm -rf $(BUILD)

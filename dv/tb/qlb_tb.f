@@ -1,0 +1,7 @@
+qlb_tb_pkg.sv
+qlb_tb_feed.sv
+qlb_tb_host.sv
+qlb_tb_consumer.sv
+qlb_tb_lvl_check.sv
+qlb_tb_dlt_check.sv
+qlb_tb.sv

@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def run_case(binary, cases, logs, name, plusargs, timeout):
+    log = logs / f"{name}.log"
+    command = [str(binary), f"+case={name}", f"+cases={cases}", *plusargs]
+    try:
+        with log.open("w") as out:
+            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return False, f"no result within {timeout} s of wall clock", log
+    text = log.read_text(errors="replace").splitlines()
+    passed = code == 0 and f"RESULT PASS {name}" in text
+    first = next((line for line in text
+                  if line.startswith("FAIL") or "%Error" in line or "%Fatal" in line), None)
+    if not passed and first is None:
+        first = f"exit code {code}, no result line"
+    return passed, first, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every top-level case.")
+    parser.add_argument("--binary", type=pathlib.Path, required=True)
+    parser.add_argument("--cases", type=pathlib.Path, required=True)
+    parser.add_argument("--known", type=pathlib.Path, required=True)
+    parser.add_argument("--logs", type=pathlib.Path, required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("plusargs", nargs="*")
+    args = parser.parse_args()
+
+    names = sorted(path.stem for path in args.cases.glob("*.stim"))
+    known = read_known(args.known)
+    args.logs.mkdir(parents=True, exist_ok=True)
+    if not names:
+        print(f"no cases in {args.cases}")
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = [pool.submit(run_case, args.binary, args.cases.resolve(), args.logs, name,
+                            args.plusargs, args.timeout) for name in names]
+        for name, run in zip(names, runs):
+            ok, first, log = run.result()
+            if ok:
+                passed += 1
+                note = "  (listed as a known issue but passes)" if name in known else ""
+                print(f"pass   {name}{note}")
+            elif name in known:
+                known_failed += 1
+                print(f"known  {name}  {known[name]}  ({log}: {first})")
+            else:
+                failed += 1
+                print(f"fail   {name}  {first}  ({log})")
+
+    if known_failed:
+        print(f"{known_failed} known issues failed as listed, not counted as failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

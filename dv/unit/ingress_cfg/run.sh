@@ -1,0 +1,22 @@
+#!/usr/bin/env bash
+# Directed unit test of qlb_ingress and qlb_cfg, full and small builds.
+# Usage: dv/unit/ingress_cfg/run.sh [build_dir]
+set -euo pipefail
+cd "$(dirname "$0")/../../.."
+OUT=${1:-build/ingress_cfg}
+RTL="rtl/pkg/qlb_pkg.sv rtl/common/qlb_fifo.sv rtl/common/qlb_skid.sv rtl/units/qlb_ingress.sv rtl/units/qlb_cfg.sv"
+TB=dv/unit/ingress_cfg/tb_ingress_cfg.sv
+rc=0
+for build in full small; do
+  def=""
+  [ "$build" = small ] && def="-DQLB_SMALL"
+  dir=$OUT/tb_$build
+  mkdir -p "$dir"
+  verilator --binary --timing --assert --build-jobs 4 -CFLAGS -O0 -Wno-fatal -Wno-lint -Wno-style $def \
+    -Mdir "$dir" --top-module tb_ingress_cfg -o tb $RTL $TB >"$dir/build.log" 2>&1 \
+    || { echo "build failed ($build), see $dir/build.log"; tail -20 "$dir/build.log"; exit 1; }
+  echo "== $build"
+  "$dir/tb" | tee "$dir/run.log" | grep -v '^- ' || true
+  grep -q ' 0 failed' "$dir/run.log" || rc=1
+done
+exit $rc

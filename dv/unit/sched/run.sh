@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Unit test of qlb_sched, full and small builds.
+# Usage: dv/unit/sched/run.sh [build_dir]
+set -euo pipefail
+cd "$(dirname "$0")/../../.."
+OUT=${1:-build/sched}
+RTL="rtl/pkg/qlb_pkg.sv rtl/common/qlb_fifo.sv rtl/common/qlb_ram_1r1w.sv
+  rtl/units/qlb_sched_pkg.sv rtl/units/qlb_sched_cmd.sv rtl/units/qlb_sched_strike.sv
+  rtl/units/qlb_sched_scan.sv rtl/units/qlb_sched_disp.sv rtl/units/qlb_sched.sv"
+TB=dv/unit/sched/tb_sched.sv
+rc=0
+for build in full small; do
+  def=""
+  [ "$build" = small ] && def="-DQLB_SMALL"
+  dir=$OUT/tb_$build
+  mkdir -p "$dir"
+  verilator --binary --timing --assert --timescale 1ns/1ps -j 4 -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style $def \
+    -Mdir "$dir" --top-module tb_sched -o tb $RTL $TB >"$dir/build.log" 2>&1 \
+    || { echo "build failed ($build), see $dir/build.log"; tail -20 "$dir/build.log"; exit 1; }
+  echo "== $build"
+  "$dir/tb" | tee "$dir/run.log" | grep -v '^- ' || true
+  grep -q ' 0 failed' "$dir/run.log" || rc=1
+done
+exit $rc

@@ -1,0 +1,235 @@
+// A strike that stays dirty after its refresh starts is dispatched within a bound.
+module qlb_fv_sched_bound
+  import qlb_pkg::*;
+#(
+    parameter int BOUND = 16,  // cycles from refresh start to dispatch
+    parameter int CHECK_STRIKE = 0  // simulation only, formal picks any
+) (
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input mid_token_t                             i_token,
+    input logic                                   i_scmd_valid,
+    input prm_wr_t                                i_prm_wr,
+    input logic         [        NUM_FEEDS-1:0]   i_scmd_empty,
+    input logic                                   i_op_busy,
+    input book_vec_t                              i_restart,
+    input book_vec_t                              i_force,
+    input logic         [       NUM_BLOCKS-1:0]   i_owner_valid,
+    input book_t        [       NUM_BLOCKS-1:0]   i_owner,
+    input book_vec_t                              i_ready,
+    input ln_t          [        NUM_BOOKS-1:0]   i_ln_s,
+    input book_vec_t                              i_bank,
+    input logic         [      NUM_STRIKES-1:0]   i_strike_valid,
+    input rail_e        [      NUM_STRIKES-1:0]   i_rail,
+    input logic                                   i_win_wr,
+    input dispatch_t                              i_dispatch,
+    input dispatch_t                              i_dispatch_out,
+    input logic         [                  1:0]   i_dlt_credit,
+    input lane_result_t [        NUM_LANES-1:0]   i_result
+);
+
+  localparam int TIMER_W = $clog2(BOUND + 2);
+
+  // CHECKED STRIKE
+  strike_t check_strike;
+
+`ifdef FORMAL
+  // An unreset flop that holds its value starts from any state, which makes
+  // it the symbolic strike of the proof.
+  strike_t any_strike_r;
+
+  always_ff @(posedge i_clk) begin
+    any_strike_r <= any_strike_r;
+  end
+
+  assign check_strike = any_strike_r;
+`else
+  assign check_strike = strike_t'(CHECK_STRIKE);
+`endif
+
+  block_t check_block;
+  book_t  check_book;
+  logic   owned;
+
+  assign check_block = check_strike[STRIKE_W-1:BSTRIKE_W];
+  assign check_book  = i_owner[check_block];
+  assign owned       = i_owner_valid[check_block] && i_strike_valid[check_strike];
+
+  // SHADOW WINDOWS
+  strike_win_t [1:0] win_r;
+  logic        [1:0] win_known_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_known_r <= '0;
+    end else if (i_win_wr && (i_prm_wr.strike == check_strike)) begin
+      win_known_r[i_prm_wr.bank] <= 1'b1;
+      win_r[i_prm_wr.bank]       <= i_prm_wr.win;
+    end
+  end
+
+  // DIRTY RULE
+  strike_win_t win;
+  ln_t         ln_s;
+  logic        in_window;
+  logic        dirty;
+
+  assign win  = win_r[i_bank[check_book]];
+  assign ln_s = i_ln_s[check_book];
+  assign in_window = (ln_s >= win.lo) && (ln_s <= win.hi);
+  assign dirty = owned && (in_window || (i_rail[check_strike] == RAIL_NONE)
+      || ((i_rail[check_strike] == RAIL_LOW) && (ln_s > win.hi))
+      || ((i_rail[check_strike] == RAIL_HIGH) && (ln_s < win.lo)));
+
+  // OBLIGATION
+  // A refresh starts the cycle after the restart, when the new ln S and bank
+  // are in place. The start is only checked with no strike operation or sched
+  // command waiting and the window of the active bank known.
+  logic                 restart_r;
+  logic                 force_r;
+  logic                 start;
+  logic                 dispatched;
+  logic                 pending_r;
+  logic                 forced_r;
+  logic                 pending_nxt;
+  logic                 forced_nxt;
+  logic   [TIMER_W-1:0] timer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_r <= 1'b0;
+      force_r   <= 1'b0;
+    end else begin
+      restart_r <= i_owner_valid[check_block] && i_restart[check_book];
+      force_r   <= i_owner_valid[check_block] && i_force[check_book];
+    end
+  end
+
+  always_comb begin
+    dispatched = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_dispatch.valid && i_dispatch.lane[l].valid
+          && (i_dispatch.lane[l].strike == check_strike)) begin
+        dispatched = 1'b1;
+      end
+    end
+  end
+
+  assign start = restart_r && owned && i_ready[check_book] && (force_r || dirty)
+      && win_known_r[i_bank[check_book]] && !i_op_busy && (i_scmd_empty == '1);
+
+  always_comb begin
+    pending_nxt = pending_r;
+    forced_nxt  = forced_r;
+    if (restart_r) begin
+      pending_nxt = start;
+      forced_nxt  = start && force_r;
+    end
+    if (!owned || !i_ready[check_book] || !(forced_nxt || dirty) || dispatched) begin
+      pending_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      forced_r  <= 1'b0;
+      timer_r   <= '0;
+    end else begin
+      pending_r <= pending_nxt;
+      forced_r  <= forced_nxt;
+      if (restart_r || !pending_r) begin
+        timer_r <= '0;
+      end else if (timer_r != '1) begin
+        timer_r <= timer_r + 1'b1;
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // Slot tokens come at most every other cycle. While a strike waits, the host
+  // pushes no sched command and writes no parameter, and the delta unit
+  // returns each credit in the cycle after its dispatch.
+  logic token_r;
+  logic env_token;
+  logic env_quiet;
+  logic env_credit;
+  logic env_result;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      token_r <= 1'b0;
+    end else begin
+      token_r <= i_token.valid;
+    end
+  end
+
+  assign env_token  = !(i_token.valid && token_r);
+  assign env_quiet  = !pending_r || (!i_scmd_valid && !i_prm_wr.valid);
+  assign env_credit = i_dlt_credit == 2'(i_dispatch_out.valid);
+
+  always_comb begin
+    env_result = 1'b1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_result[l].valid && (32'(i_result[l].strike[0]) != l)) begin
+        env_result = 1'b0;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  // Left unguarded because Yosys reads with SYNTHESIS defined, and a checker
+  // is never synthesized.
+`ifdef FORMAL
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  m_reset_first :
+  assume property (@(posedge i_clk) started_r || !i_rst_n);
+  m_reset_once :
+  assume property (@(posedge i_clk) !started_r || i_rst_n);
+`endif
+  m_token :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_token);
+  m_quiet :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_quiet);
+  m_credit :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_credit);
+  m_result :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_result);
+
+  a_dispatch_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !pending_r || (32'(timer_r) < BOUND));
+
+  c_dispatch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && dispatched);
+
+endmodule
+
+bind qlb_sched qlb_fv_sched_bound u_fv_sched_bound (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_token       (i_token),
+    .i_scmd_valid  (i_scmd_valid),
+    .i_prm_wr      (i_prm_wr),
+    .i_scmd_empty  (o_scmd_empty),
+    .i_op_busy     (op_busy),
+    .i_restart     (restart),
+    .i_force       (force_books),
+    .i_owner_valid (owner_valid_r),
+    .i_owner       (owner_r),
+    .i_ready       (ready),
+    .i_ln_s        (ln_s_r),
+    .i_bank        (bank_r),
+    .i_strike_valid(strike_valid),
+    .i_rail        (strike_rail),
+    .i_win_wr      (win_wr),
+    .i_dispatch    (dispatch_nxt),
+    .i_dispatch_out(o_dispatch),
+    .i_dlt_credit  (i_dlt_credit),
+    .i_result      (i_result)
+);

@@ -1,0 +1,218 @@
+/*
+ * Queenstown-LOB host register map, as fixed by doc/interface.rst (Registers).
+ *
+ * All registers are 32 bits on the AXI4-Lite port. Offsets are byte offsets.
+ * Each field has a _SHIFT (position of its lowest bit) and a _MASK (the field's
+ * bits in place, already shifted). Reserved bits read as 0; unmapped reads
+ * return 0 and unmapped writes are ignored, both with OKAY.
+ */
+#ifndef QLB_REGS_H
+#define QLB_REGS_H
+
+/* IDENTIFICATION AND SIZES ------------------------------------------------ */
+#define QLB_REG_ID                0x000u /* RO */
+#define QLB_ID_VALUE              0x514C4231u
+
+#define QLB_REG_SIZE0             0x004u /* RO */
+#define QLB_SIZE0_BOOKS_SHIFT     0
+#define QLB_SIZE0_BOOKS_MASK      0x000000FFu
+#define QLB_SIZE0_FEEDS_SHIFT     8
+#define QLB_SIZE0_FEEDS_MASK      0x0000FF00u
+#define QLB_SIZE0_LANES_SHIFT     16
+#define QLB_SIZE0_LANES_MASK      0x00FF0000u
+
+#define QLB_REG_SIZE1             0x008u /* RO */
+#define QLB_SIZE1_STRIKES_SHIFT   0
+#define QLB_SIZE1_STRIKES_MASK    0x0000FFFFu
+#define QLB_SIZE1_TICKS_SHIFT     16
+#define QLB_SIZE1_TICKS_MASK      0xFFFF0000u
+
+/* CONTROL AND STATUS ------------------------------------------------------ */
+#define QLB_REG_CTRL              0x00Cu /* WO, bits are pulses, reads 0 */
+#define QLB_CTRL_RESYNC_SHIFT     0      /* one bit per feed */
+#define QLB_CTRL_RESYNC_MASK      0x0000000Fu
+#define QLB_CTRL_RESYNC(f)        (1u << (QLB_CTRL_RESYNC_SHIFT + (f)))
+#define QLB_CTRL_COUNTER_CLEAR_SHIFT 8
+#define QLB_CTRL_COUNTER_CLEAR    0x00000100u
+
+#define QLB_REG_STATUS            0x010u /* RO */
+#define QLB_STATUS_INIT_DONE_SHIFT   0
+#define QLB_STATUS_INIT_DONE         0x00000001u
+#define QLB_STATUS_BCMD_EMPTY_SHIFT  4   /* book-command FIFO empty, per feed */
+#define QLB_STATUS_BCMD_EMPTY_MASK   0x000000F0u
+#define QLB_STATUS_SCMD_EMPTY_SHIFT  8   /* sched-command FIFO empty, per feed */
+#define QLB_STATUS_SCMD_EMPTY_MASK   0x00000F00u
+
+/* INTERRUPTS -------------------------------------------------------------- */
+#define QLB_REG_IRQ_STATUS        0x014u /* RW1C */
+#define QLB_REG_IRQ_ENABLE        0x018u /* RW, same bits */
+#define QLB_IRQ_STALE_SHIFT       0  /* a book's stale flag is set */
+#define QLB_IRQ_GAP_SHIFT         1  /* a sequence gap is counted */
+#define QLB_IRQ_OLD_SHIFT         2  /* an old or duplicate sequence is counted */
+#define QLB_IRQ_UNSUB_SHIFT       3  /* an unbound instrument is counted */
+#define QLB_IRQ_ORDER_SHIFT       4  /* UNKNOWN, DUP_ADD, FULL, QTY or BAD_TYPE */
+#define QLB_IRQ_CMD_REJECT_SHIFT  5  /* a book or sched command refused when applied */
+#define QLB_IRQ_BCMD_DONE_SHIFT   6  /* a book command applied or refused */
+#define QLB_IRQ_SCMD_DONE_SHIFT   7  /* a sched command applied or refused */
+#define QLB_IRQ_STALE             (1u << QLB_IRQ_STALE_SHIFT)
+#define QLB_IRQ_GAP               (1u << QLB_IRQ_GAP_SHIFT)
+#define QLB_IRQ_OLD               (1u << QLB_IRQ_OLD_SHIFT)
+#define QLB_IRQ_UNSUB             (1u << QLB_IRQ_UNSUB_SHIFT)
+#define QLB_IRQ_ORDER             (1u << QLB_IRQ_ORDER_SHIFT)
+#define QLB_IRQ_CMD_REJECT        (1u << QLB_IRQ_CMD_REJECT_SHIFT)
+#define QLB_IRQ_BCMD_DONE         (1u << QLB_IRQ_BCMD_DONE_SHIFT)
+#define QLB_IRQ_SCMD_DONE         (1u << QLB_IRQ_SCMD_DONE_SHIFT)
+#define QLB_IRQ_ALL_MASK          0x000000FFu
+
+/* BOOK STATUS ------------------------------------------------------------- */
+#define QLB_REG_STALE             0x01Cu /* RO, [15:0] stale flag per book */
+#define QLB_STALE_MASK            0x0000FFFFu
+#define QLB_REG_BOUND             0x020u /* RO, [15:0] book bound per book */
+#define QLB_BOUND_MASK            0x0000FFFFu
+
+/* Last applied command, BCMD_DONE and SCMD_DONE share the fields */
+#define QLB_REG_BCMD_DONE         0x024u /* RO */
+#define QLB_REG_SCMD_DONE         0x028u /* RO */
+#define QLB_DONE_TAG_SHIFT        0
+#define QLB_DONE_TAG_MASK         0x000000FFu
+#define QLB_DONE_STATUS_SHIFT     8
+#define QLB_DONE_STATUS_MASK      0x00000F00u
+#define QLB_DONE_VALID_SHIFT      31 /* one applied since reset */
+#define QLB_DONE_VALID            0x80000000u
+
+/* BOOK COMMANDS ----------------------------------------------------------- */
+#define QLB_REG_BCMD_SEQ_LO       0x040u /* RW, sequence [31:0] */
+#define QLB_REG_BCMD_SEQ_HI       0x044u /* RW, sequence [63:32] */
+#define QLB_REG_BCMD_INSTR        0x048u /* RW, instrument */
+#define QLB_REG_BCMD_BASE         0x04Cu /* RW, window base */
+#define QLB_REG_BCMD_SHIFT        0x050u /* RW, [12:0] signed shift in ticks */
+#define QLB_BCMD_SHIFT_SHIFT      0
+#define QLB_BCMD_SHIFT_MASK       0x00001FFFu
+
+#define QLB_REG_BCMD_PUSH         0x054u /* WO, SLVERR when refused */
+#define QLB_BCMD_PUSH_KIND_SHIFT  0
+#define QLB_BCMD_PUSH_KIND_MASK   0x00000003u
+#define QLB_BCMD_PUSH_IMM_SHIFT   2
+#define QLB_BCMD_PUSH_IMM         0x00000004u
+#define QLB_BCMD_PUSH_FEED_SHIFT  4
+#define QLB_BCMD_PUSH_FEED_MASK   0x00000030u
+#define QLB_BCMD_PUSH_BOOK_SHIFT  8
+#define QLB_BCMD_PUSH_BOOK_MASK   0x00000F00u
+#define QLB_BCMD_PUSH_TAG_SHIFT   16
+#define QLB_BCMD_PUSH_TAG_MASK    0x00FF0000u
+
+/* Book command kinds (BCMD_PUSH.KIND) */
+#define QLB_BCMD_ADD_INSTR        0u
+#define QLB_BCMD_REMOVE_INSTR     1u
+#define QLB_BCMD_SLIDE            2u
+#define QLB_BCMD_STALE_CLEAR      3u
+
+/* SCHED COMMANDS ---------------------------------------------------------- */
+#define QLB_REG_SCMD_SEQ_LO       0x060u /* RW, sequence [31:0] */
+#define QLB_REG_SCMD_SEQ_HI       0x064u /* RW, sequence [63:32] */
+#define QLB_REG_SCMD_TARGET       0x068u /* RW, [11:0] strike, or block for block kinds */
+#define QLB_SCMD_TARGET_SHIFT     0
+#define QLB_SCMD_TARGET_MASK      0x00000FFFu
+#define QLB_REG_SCMD_MASK         0x06Cu /* RW, [15:0] strikes of the block */
+#define QLB_SCMD_MASK_SHIFT       0
+#define QLB_SCMD_MASK_MASK        0x0000FFFFu
+
+#define QLB_REG_SCMD_PUSH         0x070u /* WO, SLVERR when refused */
+#define QLB_SCMD_PUSH_KIND_SHIFT  0
+#define QLB_SCMD_PUSH_KIND_MASK   0x00000007u
+#define QLB_SCMD_PUSH_IMM_SHIFT   3
+#define QLB_SCMD_PUSH_IMM         0x00000008u
+#define QLB_SCMD_PUSH_FEED_SHIFT  4
+#define QLB_SCMD_PUSH_FEED_MASK   0x00000030u
+#define QLB_SCMD_PUSH_BOOK_SHIFT  8
+#define QLB_SCMD_PUSH_BOOK_MASK   0x00000F00u
+#define QLB_SCMD_PUSH_TAG_SHIFT   16
+#define QLB_SCMD_PUSH_TAG_MASK    0x00FF0000u
+
+/* Sched command kinds (SCMD_PUSH.KIND) */
+#define QLB_SCMD_BANK_SWAP        0u
+#define QLB_SCMD_ADD_STRIKE       1u
+#define QLB_SCMD_REMOVE_STRIKE    2u
+#define QLB_SCMD_ADD_BLOCK        3u
+#define QLB_SCMD_REMOVE_BLOCK     4u
+
+/* Command status (BCMD_DONE/SCMD_DONE.STATUS and command records) */
+#define QLB_CMD_ST_OK             0u
+#define QLB_CMD_ST_BOUND          1u /* add: book or (feed, instrument) bound */
+#define QLB_CMD_ST_UNBOUND        2u /* book not bound to the command's feed */
+#define QLB_CMD_ST_SLIDE_BEST     3u /* slide would push a best out of the window */
+#define QLB_CMD_ST_SLIDE_BUSY     4u /* slide already pending */
+#define QLB_CMD_ST_SLIDE_ARG      5u /* shift not a multiple of a leaf or too large */
+#define QLB_CMD_ST_OWNER          6u /* strike block owned by another book */
+#define QLB_CMD_ST_ORDER          7u /* command sequence not after the last queued */
+#define QLB_CMD_ST_FULL           8u /* command FIFO full */
+
+/* STRIKE PARAMETERS ------------------------------------------------------- */
+#define QLB_REG_PRM_STRIKE        0x080u /* RW */
+#define QLB_PRM_STRIKE_STRIKE_SHIFT 0
+#define QLB_PRM_STRIKE_STRIKE_MASK  0x00000FFFu
+#define QLB_PRM_STRIKE_BANK_SHIFT   16
+#define QLB_PRM_STRIKE_BANK         0x00010000u
+#define QLB_REG_PRM_LNK           0x084u /* RW, ln K, signed Q5.26 */
+#define QLB_REG_PRM_INV           0x088u /* RW */
+#define QLB_PRM_INV_MANT_SHIFT    0
+#define QLB_PRM_INV_MANT_MASK     0x0003FFFFu
+#define QLB_PRM_INV_SHIFT_SHIFT   24
+#define QLB_PRM_INV_SHIFT_MASK    0x3F000000u
+#define QLB_REG_PRM_C             0x08Cu /* RW, c, signed Q10.21 */
+#define QLB_REG_PRM_WLO           0x090u /* RW, window lo, signed Q5.26 */
+#define QLB_REG_PRM_WHI           0x094u /* RW, window hi, signed Q5.26 */
+
+#define QLB_REG_PRM_WRITE         0x098u /* WO, SLVERR when refused */
+#define QLB_PRM_WRITE_PRM_SHIFT   0
+#define QLB_PRM_WRITE_PRM         0x00000001u /* write parameters */
+#define QLB_PRM_WRITE_WIN_SHIFT   1
+#define QLB_PRM_WRITE_WIN         0x00000002u /* write window */
+
+#define QLB_REG_PRM_STATE         0x09Cu /* RO, for PRM_STRIKE */
+#define QLB_PRM_STATE_IN_CHAIN_SHIFT  0
+#define QLB_PRM_STATE_IN_CHAIN        0x00000001u
+#define QLB_PRM_STATE_OWNED_SHIFT     1
+#define QLB_PRM_STATE_OWNED           0x00000002u
+#define QLB_PRM_STATE_OWNER_SHIFT     4
+#define QLB_PRM_STATE_OWNER_MASK      0x000000F0u
+#define QLB_PRM_STATE_OWNER_BANK_SHIFT 8
+#define QLB_PRM_STATE_OWNER_BANK      0x00000100u
+
+/* PER-BOOK STATE ---------------------------------------------------------- */
+#define QLB_REG_BOOK_STATE(b)     (0x100u + 4u * (unsigned)(b)) /* RO */
+#define QLB_BOOK_STATE_GEN_SHIFT   0
+#define QLB_BOOK_STATE_GEN_MASK    0x000000FFu
+#define QLB_BOOK_STATE_BANK_SHIFT  8
+#define QLB_BOOK_STATE_BANK        0x00000100u
+#define QLB_BOOK_STATE_BOUND_SHIFT 9
+#define QLB_BOOK_STATE_BOUND       0x00000200u
+#define QLB_BOOK_STATE_STALE_SHIFT 10
+#define QLB_BOOK_STATE_STALE       0x00000400u
+#define QLB_BOOK_STATE_FEED_SHIFT  12
+#define QLB_BOOK_STATE_FEED_MASK   0x00003000u
+
+/* COUNTERS ---------------------------------------------------------------- */
+/* 32 bits, saturate at 0xFFFFFFFF, cleared by CTRL.COUNTER_CLEAR */
+#define QLB_REG_FEED_CNT(f, k)    (0x200u + 16u * (unsigned)(f) + 4u * (unsigned)(k)) /* RO */
+#define QLB_FEED_CNT_GAP          0u
+#define QLB_FEED_CNT_OLD          1u
+#define QLB_FEED_CNT_UNSUB        2u
+#define QLB_FEED_CNT_BAD_TYPE     3u
+
+#define QLB_REG_BOOK_CNT(b, k)    (0x400u + 32u * (unsigned)(b) + 4u * (unsigned)(k)) /* RO */
+#define QLB_BOOK_CNT_UNKNOWN      0u
+#define QLB_BOOK_CNT_DUP_ADD      1u
+#define QLB_BOOK_CNT_FULL         2u
+#define QLB_BOOK_CNT_QTY          3u
+#define QLB_BOOK_CNT_CMD_REJ      4u
+
+/* SIZES OF THE FULL BUILD ------------------------------------------------- */
+#define QLB_NUM_FEEDS             4u
+#define QLB_MAX_BOOKS             16u
+
+/* AXI4-LITE RESPONSES ----------------------------------------------------- */
+#define QLB_RESP_OKAY             0u
+#define QLB_RESP_SLVERR           2u
+
+#endif /* QLB_REGS_H */

@@ -1,0 +1,2 @@
+read_slang -DSYNTHESIS -F rtl/qlb.f --top qlb_top
+script syn/elab_checks.ys
