@@ -35,23 +35,28 @@ test: unit tb-test
 
 unit: $(addprefix unit-,$(UNITS))
 
+# Each unit test logs in full to its build folder and prints only its summary
+UNIT_RUN = mkdir -p $(BUILD)/unit; log=$(BUILD)/unit/$(1).log; \
+	if $(2) > $$log 2>&1; then grep -E "passed|failed|latency|error" $$log | sed 's/^/$(1): /'; \
+	else tail -30 $$log; echo "$(1): FAILED, full log in $$log"; exit 1; fi
+
 unit-ingress_cfg:
-	dv/unit/ingress_cfg/run.sh $(BUILD)/unit/ingress_cfg
+	@$(call UNIT_RUN,ingress_cfg,dv/unit/ingress_cfg/run.sh $(BUILD)/unit/ingress_cfg)
 
 unit-order_table:
-	dv/unit/order_table/run.sh $(BUILD)/unit/order_table
+	@$(call UNIT_RUN,order_table,dv/unit/order_table/run.sh $(BUILD)/unit/order_table)
 
 unit-ladder:
-	$(MAKE) -C dv/unit/ladder test BUILD=$(abspath $(BUILD))/unit/ladder
+	@$(call UNIT_RUN,ladder,$(MAKE) -C dv/unit/ladder test BUILD=$(abspath $(BUILD))/unit/ladder)
 
 unit-best:
-	$(MAKE) -C dv/unit/best test BUILD=$(abspath $(BUILD))/unit/best
+	@$(call UNIT_RUN,best,$(MAKE) -C dv/unit/best test BUILD=$(abspath $(BUILD))/unit/best)
 
 unit-sched:
-	dv/unit/sched/run.sh $(BUILD)/unit/sched
+	@$(call UNIT_RUN,sched,dv/unit/sched/run.sh $(BUILD)/unit/sched)
 
 unit-delta:
-	dv/unit/delta/run.sh $(abspath $(BUILD))/unit/delta
+	@$(call UNIT_RUN,delta,dv/unit/delta/run.sh $(abspath $(BUILD))/unit/delta)
 
 include dv/tb/tb.mk
 

@@ -323,7 +323,10 @@ A computed result is emitted if its call delta differs from the last one
 emitted for the strike, or if the strike has emitted nothing since it was
 added. A new ln S that arrives while a refresh is running restarts it at the
 new value, so every strike of the chain is computed again at the new value if
-it is dirty for it. A strike's emitted stamps strictly increase, and after the
+it is dirty for it. A command or a stale clear that arrives while a refresh
+of its book is running restarts it in the same way with the command's stamp, so
+a strike that was waiting for the older stamp can leave with the newer one. A
+strike's emitted stamps strictly increase, and after the
 last change every emitted delta equals the value computed from the last ln S
 and the active bank.
 
@@ -527,11 +530,9 @@ book command and event in one slot             command first
 clear-book and an in-flight add of the book    the add lands before the clear
 new ln S during a refresh                      restart at the new value
 sched command and mid change in one slot       one refresh, the event's stamp
+sched command during a refresh of its book     restart with the command's stamp
 strike added in the slot of a mid change       computed with that mid, emitted
 strike removed with a result in flight         the result is dropped
-sched command due while four strike            applied with a later accepted event
-operations of earlier commands wait            of its feed, with that event's stamp
-host parameter write and a strike operation    the write waits until it is applied
 host parameter write and a bank swap           the host must wait for SCMD_DONE
                                                before writing the new shadow bank
 host counter clear and a count                 counter reads 0

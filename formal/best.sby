@@ -1,17 +1,17 @@
-# Best tracker: reported best equals the best of a shadow bitmap.
-# Assumes slots two cycles apart, updates in the cycles of their own slot and
-# summaries consistent with the ladder's running summary.
-# Bounded: pdr does not converge on the leaf RAM contents.
+# Best search: every result equals the best of the summary it was given and
+# the leaf word it read, and the leaf word read for a symbolic block is the
+# newest one sent for it. Assumes summaries consistent with the running
+# summary of qlb_ladder. Full proof by k-induction.
 [options]
-mode bmc
-depth 24
+mode prove
+depth 8
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_best.sv --top qlb_best
-prep -top qlb_best
+read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_best.sv --top qlb_best_search
+prep -top qlb_best_search
 
 [files]
 rtl ../rtl

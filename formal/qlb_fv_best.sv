@@ -1,174 +1,218 @@
-// Best tracker against a shadow occupancy bitmap of one book and side.
+// Best search result against the summary it was given and the leaf words it should read.
+// Checkers read only some fields of the records they watch
+/* verilator lint_off UNUSEDSIGNAL */
 module qlb_fv_best
   import qlb_pkg::*;
 #(
     parameter int CHECK_BOOK = 0,  // simulation only, formal picks any
-    parameter int CHECK_SIDE = 0
+    parameter int CHECK_SIDE = 0,
+    parameter int CHECK_BLOCK = 0
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input slot_meta_t                           i_meta,
-    input lvl_upd_t                             i_upd,
-    input occ_upd_t                             i_occ,
-    input logic       [NUM_BOOKS-1:0][     1:0] i_best_valid,
-    input tick_t      [NUM_BOOKS-1:0][     1:0] i_best_offset
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input occ_upd_t                 i_occ,
+    input logic     [SUMMARY_W-1:0] i_base_leaf,
+    input logic     [LEAF_BITS-1:0] i_read_leaf,   // leaf word the search encodes
+`ifdef FORMAL
+    input logic     [LEAF_BITS-1:0] i_bid_mem     [NUM_BOOKS*SUMMARY_BITS],
+    input logic     [LEAF_BITS-1:0] i_ask_mem     [NUM_BOOKS*SUMMARY_BITS],
+`endif
+    input logic                     i_valid,
+    input book_t                    i_book,
+    input side_e                    i_side,
+    input logic                     i_found,
+    input tick_t                    i_offset
 );
-
-  localparam int DELAY = 4;  // update to committed best
 
   typedef logic [SUMMARY_BITS-1:0] summary_t;
   typedef logic [LEAF_BITS-1:0] leaf_t;
   typedef logic [SUMMARY_W-1:0] block_index_t;
+  typedef logic [LEAF_W-1:0] bit_index_t;
 
-  // CHECKED BOOK AND SIDE
-  book_t check_book;
-  side_e check_side;
+  // CHECKED BOOK, SIDE AND BLOCK
+  book_t        check_book;
+  side_e        check_side;
+  block_index_t check_block;
 
 `ifdef FORMAL
   // Unreset flops that hold their value start from any state, which makes
   // them the symbolic constants of the proof.
-  book_t any_book_r;
-  side_e any_side_r;
+  book_t        any_book_r;
+  side_e        any_side_r;
+  block_index_t any_block_r;
 
   always_ff @(posedge i_clk) begin
-    any_book_r <= any_book_r;
-    any_side_r <= any_side_r;
+    any_book_r  <= any_book_r;
+    any_side_r  <= any_side_r;
+    any_block_r <= any_block_r;
   end
 
-  assign check_book = any_book_r;
-  assign check_side = any_side_r;
+  assign check_book  = any_book_r;
+  assign check_side  = any_side_r;
+  assign check_block = any_block_r;
 `else
-  assign check_book = book_t'(CHECK_BOOK);
-  assign check_side = side_e'(CHECK_SIDE);
+  assign check_book  = book_t'(CHECK_BOOK);
+  assign check_side  = side_e'(CHECK_SIDE);
+  assign check_block = block_index_t'(CHECK_BLOCK);
 `endif
 
-  // The fields below are read only in part
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic empties_book(bcmd_apply_t bcmd);
-    return bcmd.valid && bcmd.ok && ((bcmd.kind == BCMD_ADD_INSTR) ||
-                                     (bcmd.kind == BCMD_REMOVE_INSTR));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // UPDATE PIPELINE
+  // Summary and base of each update, lined up with the leaf encode two
+  // cycles later.
+  logic         [1:0] valid_r;
+  book_t        [1:0] book_r;
+  side_e        [1:0] side_r;
+  summary_t     [1:0] summary_r;
+  block_index_t [1:0] base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[0], i_occ.valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    book_r    <= {book_r[0], i_occ.book};
+    side_r    <= {side_r[0], i_occ.side};
+    summary_r <= {summary_r[0], i_occ.summary};
+    base_r    <= {base_r[0], i_base_leaf};
+  end
+
+  // EXPECTED RESULT
+  // Offsets count from the window base. The bid best is the highest one.
+  logic         expect_found;
+  block_index_t expect_block;
+  block_index_t expect_position;
+  bit_index_t   expect_bit;
+  logic         leaf_any;
+
+  always_comb begin
+    expect_found    = 1'b0;
+    expect_block    = '0;
+    expect_position = '0;
+    for (int position = 0; position < SUMMARY_BITS; position++) begin
+      block_index_t block;
+      block = block_index_t'(position) + base_r[1];
+      if (summary_r[1][block]) begin
+        if ((side_r[1] == SIDE_BID) || !expect_found) begin
+          expect_block    = block;
+          expect_position = block_index_t'(position);
+        end
+        expect_found = 1'b1;
+      end
+    end
+
+    leaf_any   = 1'b0;
+    expect_bit = '0;
+    for (int position = 0; position < LEAF_BITS; position++) begin
+      if (i_read_leaf[position]) begin
+        if ((side_r[1] == SIDE_BID) || !leaf_any) begin
+          expect_bit = bit_index_t'(position);
+        end
+        leaf_any = 1'b1;
+      end
+    end
+  end
+
+  logic  result_valid_r;
+  book_t result_book_r;
+  side_e result_side_r;
+  logic  result_found_r;
+  logic  result_leaf_any_r;
+  tick_t result_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= 1'b0;
+    end else begin
+      result_valid_r <= valid_r[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_book_r   <= book_r[1];
+    result_side_r   <= side_r[1];
+    result_found_r    <= expect_found;
+    result_leaf_any_r <= leaf_any;
+    result_offset_r <= expect_found ? {expect_position, expect_bit} : '0;
+  end
 
   // SHADOW OCCUPANCY
-  summary_t                    summary_r;
-  summary_t                    summary_cmd;
-  summary_t                    summary_nxt;
-  leaf_t    [SUMMARY_BITS-1:0] leaf_r;
-  leaf_t    [SUMMARY_BITS-1:0] leaf_nxt;
-  block_index_t                base_r;
-  block_index_t                base_nxt;
-  logic                        slot_r;
-  book_t                       slot_book_r;
-  logic                        occ_checked;
+  // Summary of the checked book and side, and the newest leaf word of the
+  // checked block, both as they stand after each update and lined up with
+  // its leaf encode
+  logic           occ_checked;
+  logic           block_update;
+  summary_t       shadow_summary_r;
+  leaf_t          shadow_leaf_r;
+  leaf_t          shadow_leaf_nxt;
+  logic           leaf_written_r;
+  logic           leaf_written_nxt;
+  leaf_t    [1:0] after_leaf_r;
+  logic     [1:0] after_written_r;
 
   assign occ_checked = i_occ.valid && (i_occ.book == check_book) && (i_occ.side == check_side);
-
-  always_comb begin
-    summary_cmd = summary_r;
-    base_nxt    = base_r;
-    if (i_meta.valid && empties_book(i_meta.bcmd) && (i_meta.bcmd.book == check_book)) begin
-      summary_cmd = '0;
-      if (i_meta.bcmd.kind == BCMD_ADD_INSTR) begin
-        base_nxt = i_meta.bcmd.base[TICK_W-1:LEAF_W];
-      end
-    end
-    if (i_meta.valid && i_meta.clear && (i_meta.book == check_book)) begin
-      summary_cmd = '0;
-    end
-
-    summary_nxt = summary_cmd;
-    leaf_nxt    = leaf_r;
-    if (occ_checked) begin
-      summary_nxt                   = i_occ.summary;
-      leaf_nxt[i_occ.leaf_index]    = i_occ.leaf;
-    end
-  end
+  assign block_update = occ_checked && (i_occ.leaf_index == check_block);
+  assign shadow_leaf_nxt = block_update ? i_occ.leaf : shadow_leaf_r;
+  assign leaf_written_nxt = leaf_written_r || block_update;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      summary_r   <= '0;
-      base_r      <= '0;
-      slot_r      <= 1'b0;
-      slot_book_r <= '0;
+      shadow_summary_r <= '0;
+      leaf_written_r   <= 1'b0;
+      after_written_r  <= '0;
     end else begin
-      summary_r   <= summary_nxt;
-      base_r      <= base_nxt;
-      slot_r      <= i_meta.valid;
-      slot_book_r <= i_meta.book;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    leaf_r <= leaf_nxt;
-  end
-
-  // TRUE BEST
-  // Offsets count from the window base, the bid best is the highest one
-  logic  true_valid;
-  tick_t true_offset;
-
-  always_comb begin
-    true_valid  = 1'b0;
-    true_offset = '0;
-    for (int offset = 0; offset < NUM_TICKS; offset++) begin
-      tick_t        tick;
-      block_index_t block;
-      tick  = tick_t'(offset) + {base_nxt, LEAF_W'(0)};
-      block = tick[TICK_W-1:LEAF_W];
-      if (summary_nxt[block] && leaf_nxt[block][tick[LEAF_W-1:0]]) begin
-        if ((check_side == SIDE_BID) || !true_valid) begin
-          true_offset = tick_t'(offset);
-        end
-        true_valid = 1'b1;
+      if (occ_checked) begin
+        shadow_summary_r <= i_occ.summary;
       end
+      leaf_written_r  <= leaf_written_nxt;
+      after_written_r <= {after_written_r[0], leaf_written_nxt};
     end
   end
-
-  logic  [DELAY-1:0] delay_valid_r;
-  tick_t [DELAY-1:0] delay_offset_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      delay_valid_r  <= '0;
-      delay_offset_r <= '0;
-    end else begin
-      delay_valid_r  <= {delay_valid_r[DELAY-2:0], true_valid};
-      delay_offset_r <= {delay_offset_r[DELAY-2:0], true_offset};
-    end
+    shadow_leaf_r <= shadow_leaf_nxt;
+    after_leaf_r  <= {after_leaf_r[0], shadow_leaf_nxt};
   end
 
-  logic  expect_valid;
-  tick_t expect_offset;
-  logic  seen_valid;
-  tick_t seen_offset;
+  logic leaf_checked;
 
-  assign expect_valid  = delay_valid_r[DELAY-1];
-  assign expect_offset = delay_offset_r[DELAY-1];
-  assign seen_valid    = i_best_valid[check_book][check_side];
-  assign seen_offset   = i_best_offset[check_book][check_side];
+  assign leaf_checked = valid_r[1] && expect_found && (book_r[1] == check_book)
+      && (side_r[1] == check_side) && (expect_block == check_block);
 
   // ENVIRONMENT
-  // The ladder sends updates in the two cycles of a slot, for the slot's own
-  // book, and every summary it sends is its running summary.
-  logic env_spacing;
-  logic env_update_pair;
-  logic env_update_slot;
+  // Every summary the ladder sends is its running summary with the bit of
+  // the updated block following that block's leaf word. A clear of the book
+  // only drops summary bits, so any summary bit that the update does not set
+  // must have been set before or be clear.
   logic env_summary;
-  logic env_base_aligned;
 
-  assign env_spacing = !(i_meta.valid && slot_r);
-  assign env_update_pair = (i_upd.valid == i_occ.valid)
-      && (!i_occ.valid || ((i_upd.book == i_occ.book) && (i_upd.side == i_occ.side)));
-  assign env_update_slot = !i_occ.valid || (i_meta.valid && (i_occ.book == i_meta.book) &&
-                                            !i_meta.clear)
-      || (!i_meta.valid && slot_r && (i_occ.book == slot_book_r));
-  assign env_summary = !occ_checked || ((i_occ.summary[i_occ.leaf_index] == (|i_occ.leaf)) && (
-      (i_occ.summary | (summary_t'(1) << i_occ.leaf_index))
-      == (summary_cmd | (summary_t'(1) << i_occ.leaf_index))));
-  assign env_base_aligned = !(i_meta.valid && i_meta.bcmd.valid)
-      || (i_meta.bcmd.base[LEAF_W-1:0] == '0);
+  assign env_summary = !occ_checked
+      || ((i_occ.summary[i_occ.leaf_index] == (|i_occ.leaf))
+      && (((i_occ.summary & ~shadow_summary_r) & ~(summary_t'(1) << i_occ.leaf_index)) == '0));
 
+  // LEAF RAM WORD
+  // The RAM takes a word one cycle after it arrives, so it holds the shadow
+  // of the cycle before.
+  leaf_t shadow_leaf_d_r;
+  logic  leaf_written_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leaf_written_d_r <= 1'b0;
+    end else begin
+      leaf_written_d_r <= leaf_written_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    shadow_leaf_d_r <= shadow_leaf_r;
+  end
+
+  // The offset is compared only over a live leaf word. a_leaf_occupied shows
+  // that the leaf word of any block holds when the search picks it.
   // ASSERTIONS
   // Left unguarded because Yosys reads with SYNTHESIS defined, and a checker
   // is never synthesized.
@@ -181,32 +225,51 @@ module qlb_fv_best
 
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
+
+  // Induction strengthening on the leaf RAM word of the checked block
+  leaf_t mem_word;
+
+  assign mem_word = (check_side == SIDE_ASK) ? i_ask_mem[{check_book, check_block}]
+      : i_bid_mem[{check_book, check_block}];
+
+  a_mem_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !leaf_written_d_r || (mem_word == shadow_leaf_d_r));
+  a_summary_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !shadow_summary_r[check_block] || (leaf_written_r && (shadow_leaf_r != '0)));
 `endif
-  m_spacing :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_spacing);
-  m_update_pair :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_update_pair);
-  m_update_slot :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_update_slot);
   m_summary :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_summary);
-  m_base_aligned :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_base_aligned);
 
-  a_best_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_valid == expect_valid);
-  a_best_offset :
+  a_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !expect_valid || (seen_offset == expect_offset));
+      (i_valid == result_valid_r) && (!i_valid || ((i_book == result_book_r)
+      && (i_side == result_side_r) && (i_found == result_found_r)
+      && (!result_leaf_any_r || (i_offset == result_offset_r)))));
+  a_leaf_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !leaf_checked || (after_written_r[1] && (i_read_leaf == after_leaf_r[1])));
+  a_leaf_occupied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !leaf_checked || leaf_any);
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
 
-bind qlb_best qlb_fv_best u_fv_best (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_meta       (i_meta),
-    .i_upd        (i_upd),
-    .i_occ        (i_occ),
-    .i_best_valid (best_valid_r),
-    .i_best_offset(best_offset_r)
+bind qlb_best_search qlb_fv_best u_fv_best (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_occ      (i_occ),
+    .i_base_leaf(i_base_leaf),
+    .i_read_leaf(read_leaf),
+`ifdef FORMAL
+    .i_bid_mem  (u_bid_leaf.mem_r),
+    .i_ask_mem  (u_ask_leaf.mem_r),
+`endif
+    .i_valid    (o_valid),
+    .i_book     (o_book),
+    .i_side     (o_side),
+    .i_found    (o_found),
+    .i_offset   (o_offset)
 );

@@ -1,4 +1,6 @@
 // Every delta beat carries the book, bank, generation and stamp of its own dispatch.
+// Checkers read only some fields of the records they watch
+/* verilator lint_off UNUSEDSIGNAL */
 module qlb_fv_delta_beat
   import qlb_pkg::*;
 #(
@@ -117,6 +119,7 @@ module qlb_fv_delta_beat
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_match);
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
 
 bind qlb_delta qlb_fv_delta_beat #(
     .LATENCY(OUT_STAGE)

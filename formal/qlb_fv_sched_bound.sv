@@ -1,4 +1,6 @@
 // A strike that stays dirty after its refresh starts is dispatched within a bound.
+// Checkers read only some fields of the records they watch
+/* verilator lint_off UNUSEDSIGNAL */
 module qlb_fv_sched_bound
   import qlb_pkg::*;
 #(
@@ -11,7 +13,6 @@ module qlb_fv_sched_bound
     input logic                                   i_scmd_valid,
     input prm_wr_t                                i_prm_wr,
     input logic         [        NUM_FEEDS-1:0]   i_scmd_empty,
-    input logic                                   i_op_busy,
     input book_vec_t                              i_restart,
     input book_vec_t                              i_force,
     input logic         [       NUM_BLOCKS-1:0]   i_owner_valid,
@@ -83,8 +84,8 @@ module qlb_fv_sched_bound
 
   // OBLIGATION
   // A refresh starts the cycle after the restart, when the new ln S and bank
-  // are in place. The start is only checked with no strike operation or sched
-  // command waiting and the window of the active bank known.
+  // are in place. The start is only checked with no sched command waiting
+  // and the window of the active bank known.
   logic                 restart_r;
   logic                 force_r;
   logic                 start;
@@ -116,7 +117,7 @@ module qlb_fv_sched_bound
   end
 
   assign start = restart_r && owned && i_ready[check_book] && (force_r || dirty)
-      && win_known_r[i_bank[check_book]] && !i_op_busy && (i_scmd_empty == '1);
+      && win_known_r[i_bank[check_book]] && (i_scmd_empty == '1);
 
   always_comb begin
     pending_nxt = pending_r;
@@ -209,6 +210,7 @@ module qlb_fv_sched_bound
   cover property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && dispatched);
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
 
 bind qlb_sched qlb_fv_sched_bound u_fv_sched_bound (
     .i_clk         (i_clk),
@@ -217,7 +219,6 @@ bind qlb_sched qlb_fv_sched_bound u_fv_sched_bound (
     .i_scmd_valid  (i_scmd_valid),
     .i_prm_wr      (i_prm_wr),
     .i_scmd_empty  (o_scmd_empty),
-    .i_op_busy     (op_busy),
     .i_restart     (restart),
     .i_force       (force_books),
     .i_owner_valid (owner_valid_r),

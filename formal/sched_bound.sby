@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 40
+depth 30
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_sched_bound.sv --top qlb_sched

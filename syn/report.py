@@ -57,15 +57,17 @@ def parse_stat(text, top):
 
 
 def parse_sta(text):
-    """Return (wns, tns, groups, paths) from the report that sta.tcl writes."""
+    """Return (totals, groups, paths) from the report that sta.tcl writes."""
     for marker in ("== SUMMARY", "== GROUPS", "== PATHS", "== END"):
         if marker not in text:
             raise ReportError(f"sta report: section {marker} missing")
 
-    wns = re.search(r"^wns (-?[0-9.]+)$", text, re.M)
-    tns = re.search(r"^tns (-?[0-9.]+)$", text, re.M)
-    if not wns or not tns:
-        raise ReportError("sta report: wns or tns missing")
+    totals = {}
+    for key in ("worst", "wns", "tns"):
+        match = re.search(rf"^{key} (-?[0-9.]+)$", text, re.M)
+        if not match:
+            raise ReportError(f"sta report: {key} missing")
+        totals[key] = float(match.group(1))
 
     section = text.split("== GROUPS", 1)[1].split("== PATHS", 1)[0]
     groups = []
@@ -86,7 +88,7 @@ def parse_sta(text):
         paths.append((group, float(slack), int(cells), int(fanout), start, end))
     if not groups or not paths:
         raise ReportError("sta report: no path groups or no paths")
-    return float(wns.group(1)), float(tns.group(1)), groups, paths
+    return totals, groups, paths
 
 
 def main():
@@ -99,7 +101,7 @@ def main():
 
     try:
         total, types = parse_stat(read(args.stat), args.top)
-        wns, tns, groups, paths = parse_sta(read(args.sta))
+        totals, groups, paths = parse_sta(read(args.sta))
     except (ReportError, ValueError) as err:
         print(f"report: {err}", file=sys.stderr)
         return 1
@@ -110,11 +112,12 @@ def main():
         print(f"macro          {name} {macros[name]}")
     if not macros:
         print("macro          none")
-    print(f"wns (ps)       {wns:.1f}")
-    print(f"tns (ps)       {tns:.1f}")
+    print(f"worst slack    {totals['worst']:.1f} ps")
+    print(f"wns            {totals['wns']:.1f} ps")
+    print(f"tns            {totals['tns']:.1f} ps")
 
     print()
-    print(f"{'group':<14} {'wns':>9} {'tns':>12} {'failing':>8}")
+    print(f"{'group':<14} {'worst':>9} {'tns':>12} {'failing':>8}")
     for group, slack, group_tns, failing in groups:
         print(f"{group:<14} {slack:>9.1f} {group_tns:>12.1f} {failing:>8}")
 

@@ -44,17 +44,20 @@ group_path -name outputs -to [all_outputs]
 set out [open $report_file w]
 puts $out "== SUMMARY"
 sta::redirect_string_begin
+report_worst_slack -max -digits 1
 report_wns -max -digits 1
 report_tns -max -digits 1
 set totals [sta::redirect_string_end]
-if {![regexp {wns[^-0-9]*(-?[0-9.]+)} $totals -> wns] || ![regexp {tns[^-0-9]*(-?[0-9.]+)} $totals -> tns]} {
-  error "cannot read wns and tns from: $totals"
+foreach key {worst wns tns} {
+  if {![regexp "$key slack\[^-0-9\]*(-?\[0-9.\]+)" $totals -> value]
+      && ![regexp "$key\[^-0-9\]*(-?\[0-9.\]+)" $totals -> value]} {
+    error "cannot read $key from: $totals"
+  }
+  puts $out "$key $value"
 }
-puts $out "wns $wns"
-puts $out "tns $tns"
 
 puts $out "== GROUPS"
-puts $out [format "%-20s %10s %12s %8s" group wns tns failing]
+puts $out [format "%-20s %10s %12s %8s" group worst tns failing]
 foreach group [concat $units outputs] {
   set ends [find_timing_paths -path_delay max -path_group $group \
     -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
@@ -84,7 +87,7 @@ foreach group [concat $units outputs] {
     set max_fanout 0
     foreach point $points {
       set pin [get_property $point pin]
-      if {[get_property $pin direction] == "output"} {
+      if {[get_property $pin direction] == "output" && ![$pin is_top_level_port]} {
         incr cells
         set net [get_nets -of_objects $pin]
         if {[llength $net] != 0} {

@@ -5,8 +5,8 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from host import (BCMD_DONE, BOUND, CTRL, IRQ_STATUS, PRM_STATE, PRM_STRIKE, SCMD_DONE, STALE, STATUS, Host,
-                  book_cnt, book_state, exact_call, feed_cnt)
+from host import (BCMD_DONE, BOUND, CTRL, IRQ_ENABLE, IRQ_STATUS, PRM_STATE, PRM_STRIKE, PRM_WRITE, SCMD_DONE, STALE,
+                  STATUS, Host, book_cnt, book_state, exact_call, feed_cnt)
 from qlb_model import (ADD, ASK, BID, CLEAR, DELETE, EXECUTE, MODIFY, NUM_BOOKS, NUM_STRIKES, Model,
                        fold0, fold1)
 
@@ -30,6 +30,7 @@ class Case:
         self.pending = {}
         self.known = [True] * NUM_BOOKS
         self.last_refresh = {}
+        self.waiting = {}
         self.dlt_ready = 100
         self.emitting = set()
         self.chained = set()
@@ -37,6 +38,8 @@ class Case:
 
     def line(self, text):
         self.stim.append(text)
+        if text[0] in 'IQWRZ':
+            self.last_refresh = {}
 
     def next_tag(self):
         self.tag = (self.tag + 1) & 0xFF
@@ -81,6 +84,7 @@ class Case:
         self.known = [True] * NUM_BOOKS
         self.settled = True
         self.last_refresh = {}
+        self.waiting = {}
 
     # EVENTS
 
@@ -134,6 +138,7 @@ class Case:
                     self.dlt += [f'M {record["stamp"]} {k}' for k in record['emitted']]
                 self.known[book] = True
             self.pending = {}
+            self.waiting = {b: w for b, w in self.waiting.items() if not self.model.books[b].computing()}
         self.settled = True
         self.quiet_cycles = 0
 
@@ -160,6 +165,7 @@ class Case:
             if record is not None:
                 record['exact'] = self.known[book] and previous is None
                 self.pending[book] = record
+                self.restart(book, record)
             elif previous is not None:
                 if state.computing() or not state.chain:
                     self.pending[book] = {'emitted': []}
@@ -175,6 +181,16 @@ class Case:
                                         omit=False, position=len(self.dlt)))
                 self.dlt.append(None)
                 self.chained.add(strike)
+
+    def restart(self, book, record):
+        # A first result still waiting when a later stamp restarts the refresh leaves with that
+        # stamp's value, so it must not repeat the call shown before the strike was added.
+        chain = self.model.books[book].chain
+        waiting = {k: shown for k, shown in self.waiting.get(book, {}).items()
+                   if k in chain and k not in record['forced']}
+        record['repeats'] += [k for k, shown in waiting.items() if record['values'][k] == shown]
+        waiting.update({k: record['shown'][k] for k in record['forced']})
+        self.waiting[book] = waiting
 
     # FILES
 
@@ -928,8 +944,394 @@ def case_bank_swap():
     return case
 
 
+
+def near_sources(rng, strikes, centre):
+    """Strike parameters close to the money, so a move of the mid of 2% changes every call delta."""
+    sources = {}
+    for k in strikes:
+        vol = rng.uniform(0.05, 0.3)
+        expiry = rng.uniform(0.1, 1.0)
+        sources[k] = (centre * math.exp(rng.uniform(-1.5, 1.5) * vol), vol / expiry ** 0.5, expiry,
+                      rng.uniform(0.0, 0.05))
+    return sources
+
+
+def book_filler(case, instr, price):
+    return lambda: case.add(instr, BID, 0x100 + case.slot, price, 1)
+
+
+def case_restarts():
+    case = Case('restarts')
+    rng = random.Random(4242)
+    a = 0xC00
+    centre = 10000
+    bind(case, [(0, 0, a, 8192)])
+    case.add(a, BID, 1, centre - 5, 10)
+    case.add(a, ASK, 2, centre + 5, 10)
+    case.quiet()
+    chain(case, 0, 0, spread_sources(rng, range(256), 2 * centre, (0.01, 0.4)), book_filler(case, a, centre - 60))
+    case.idle(SETTLE)
+
+    case.note('mid changes every 20 to 60 cycles')
+    bid, ask = centre - 5, centre + 5
+    for _ in range(300):
+        if rng.random() < 0.5:
+            bid = rng.choice([p for p in range(centre - 40, ask) if p != bid])
+            case.modify(a, 1, bid, 10, gap=rng.randrange(20, 61))
+        else:
+            ask = rng.choice([p for p in range(bid + 1, centre + 40) if p != ask])
+            case.modify(a, 2, ask, 10, gap=rng.randrange(20, 61))
+    case.quiet()
+
+    case.note('final refresh after quiescence')
+    case.modify(a, 2, centre + 45, 10, latency=(40, 170))
+    case.idle(SETTLE)
+    return case
+
+
+def case_unbalanced_chain():
+    case = Case('unbalanced_chain')
+    rng = random.Random(1360)
+    centre = 10000
+    chains = [(0, 0xC10, list(range(0, 272, 2)) + list(range(1, 240, 2))),
+              (1, 0xC11, list(range(512, 912, 2)) + list(range(513, 625, 2))),
+              (2, 0xC12, list(range(1024, 1280)))]
+    bind(case, [(0, book, instr, 8192) for book, instr, _ in chains])
+    for book, instr, strikes in chains:
+        even = len([k for k in strikes if k % 2 == 0])
+        odd = len(strikes) - even
+        case.add(instr, BID, 1, centre - 5, 10)
+        case.add(instr, ASK, 2, centre + 5, 10)
+        case.quiet()
+        chain(case, 0, book, near_sources(rng, strikes, 2 * centre), book_filler(case, instr, centre - 60))
+        case.idle(SETTLE)
+        last = 170 if even == odd else 40 + max(even, odd)
+        case.note(f'book {book} chain of {even} even and {odd} odd strikes, last delta within {last} cycles')
+        case.modify(instr, 2, centre + 400, 10, latency=(40, last))
+        emitted = case.pending[book]['emitted']
+        assert len(emitted) == len(strikes), f'{case.name}: {len(strikes) - len(emitted)} strikes do not change'
+        case.idle(SETTLE)
+    return case
+
+
+class LoadBook:
+    """One traffic book of reconfig_load with its chain and its bank contents."""
+
+    def __init__(self, case, rng, feed, book, instr, strikes):
+        self.case, self.rng, self.feed, self.book, self.instr = case, rng, feed, book, instr
+        self.centre = 10000 + 500 * book
+        self.traffic = Traffic(case, rng, book, instr, feed, self.centre, 8192)
+        self.sources = spread_sources(rng, strikes, 2 * self.centre, (0.02, 0.3))
+        self.banks = [dict(self.sources), dict(self.sources)]
+
+    def bank(self):
+        return self.case.model.books[self.book].bank
+
+    def restage(self, strikes, scale):
+        """Writes new volatilities into the shadow bank of some strikes of the chain."""
+        shadow = self.bank() ^ 1
+        for k in strikes:
+            strike, sigma, expiry, rate = self.sources[k]
+            self.banks[shadow][k] = (strike, sigma * scale, expiry, rate)
+            assert self.case.host.stage(k, shadow, self.banks[shadow][k]) == 0
+
+    def move_mid(self):
+        """Adds a bid just below the best ask, which moves the mid of a book that has one."""
+        book = self.case.model.books[self.book]
+        bid, ask = book.best(BID), book.best(ASK)
+        self.traffic.next_id += 1
+        if bid is None or ask is None:
+            price = self.traffic.centre
+        else:
+            price = ask - 1 if ask - 1 > bid else ask
+        return self.case.add(self.instr, BID, self.traffic.next_id, price, 3, feed=self.feed)
+
+
+def case_reconfig_load():
+    case = Case('reconfig_load')
+    rng = random.Random(7331)
+    books = [LoadBook(case, rng, 0, 0, 0xD00, range(0, 64)),
+             LoadBook(case, rng, 0, 1, 0xD01, range(64, 88)),
+             LoadBook(case, rng, 1, 2, 0xD02, range(128, 192))]
+    bind(case, [(b.feed, b.book, b.instr, 8192) for b in books])
+    for b in books:
+        for _ in range(30):
+            b.traffic.step()
+    case.quiet()
+    for b in books:
+        chain(case, b.feed, b.book, b.sources, unsub_filler(case, b.feed))
+    extra = {k: (2.0 * books[1].centre * math.exp(0.02 * (k - 92)), 0.4, 0.25, 0.01) for k in range(88, 96)}
+    extra[200] = (2.0 * books[2].centre, 0.3, 0.5, 0.01)
+    for k, source in extra.items():
+        case.host.stage(k, 0, source)
+        case.host.stage(k, 1, source)
+    case.idle(SETTLE)
+    swaps = {True: 0, False: 0}
+
+    def run(steps):
+        for _ in range(steps):
+            rng.choice(books).traffic.step(gap=1)
+
+    def swap(b, moving, tag):
+        seq = case.next_seq[b.feed]
+        assert case.host.bank_swap(b.feed, b.book, tag, seq=seq) == 0
+        old_mid = case.model.books[b.book].mid
+        if moving:
+            b.move_mid()
+        else:
+            case.add(0xDEAD, BID, 1, 1, 1, feed=b.feed)
+        swaps[case.model.books[b.book].mid != old_mid] += 1
+        run(10)
+        case.idle(60)
+        case.read(SCMD_DONE)
+        case.read(book_state(b.book))
+
+    case.rate_check(True)
+    run(100)
+
+    case.note('swap on book 0 at a mid change, then its new shadow bank')
+    books[0].restage(range(0, 16), 1.4)
+    run(40)
+    swap(books[0], True, 0xE1)
+    books[0].restage(range(16, 32), 0.8)
+    case.write(PRM_STRIKE, 3 | books[0].bank() << 16)
+    assert case.write(PRM_WRITE, 3) == 2
+    case.write(PRM_STRIKE, 300 | books[0].bank() << 16)
+    assert case.write(PRM_WRITE, 3) == 0
+    run(60)
+
+    case.note('strike removals and adds at load')
+    seq = case.next_seq[0]
+    case.host.remove_strike(0, 0, 5, 0xE2, seq=seq + 4)
+    case.host.remove_block(0, 1, 5, 0xE3, seq=seq + 40)
+    case.host.add_strike(0, 0, 70, 0xE4, seq=seq + 80)
+    case.host.add_block(0, 1, 5, 0xFF00, 0xE5, seq=seq + 120)
+    case.host.add_strike(1, 2, 200, 0xE6, seq=case.next_seq[1] + 60)
+    run(260)
+
+    case.note('instruments added and removed on other books')
+    case.host.add_instrument(0, 5, 0xD05, 4096, 0xE7, seq=case.next_seq[0] + 10)
+    case.host.add_instrument(1, 6, 0xD06, 0, 0xE8, seq=case.next_seq[1] + 10)
+    run(60)
+    case.add(0xD05, BID, 0x51, 5000, 4)
+    case.add(0xD06, ASK, 0x61, 3000, 4, feed=1)
+    run(60)
+    case.host.remove_instrument(0, 5, 0xE9, seq=case.next_seq[0] + 10)
+    case.host.remove_instrument(1, 6, 0xEA, seq=case.next_seq[1] + 10)
+    run(80)
+
+    case.note('stale book 2 and stale clears')
+    case.execute(books[2].instr, 0x55, 1, feed=1)
+    run(100)
+    case.host.stale_clear(1, 2, 0xEB, seq=case.next_seq[1] + 10)
+    case.host.stale_clear(0, 1, 0xEC, seq=case.next_seq[0] + 10)
+    run(80)
+
+    case.note('swaps without a mid change on books 1 and 2')
+    books[1].restage(range(64, 80), 1.3)
+    books[2].restage(range(128, 160), 0.7)
+    run(40)
+    swap(books[1], False, 0xED)
+    swap(books[2], False, 0xEE)
+    books[2].restage(range(160, 192), 1.2)
+    case.write(PRM_STRIKE, 140 | books[2].bank() << 16)
+    assert case.write(PRM_WRITE, 3) == 2
+    run(60)
+    swap(books[2], True, 0xEF)
+    swap(books[0], False, 0xF0)
+    run(150)
+    case.rate_check(False)
+    case.quiet()
+    assert swaps[True] >= 2 and swaps[False] >= 2, f'{case.name}: swaps {swaps}'
+    case.read(SCMD_DONE)
+    case.read(BCMD_DONE)
+    read_book_registers(case, [0, 1, 2, 5, 6], [0, 1])
+    return case
+
+
+def case_swap_midrefresh():
+    case = Case('swap_midrefresh')
+    rng = random.Random(5858)
+    a = 0xC20
+    centre = 10000
+    bind(case, [(0, 0, a, 8192)])
+    case.add(a, BID, 1, centre - 5, 10)
+    case.add(a, ASK, 2, centre + 5, 10)
+    case.quiet()
+    sources = near_sources(rng, range(256), 2 * centre)
+    chain(case, 0, 0, sources, book_filler(case, a, centre - 60))
+    for k, (strike, sigma, expiry, rate) in sources.items():
+        assert case.host.stage(k, 1, (strike, sigma * 1.5, expiry, rate)) == 0
+    case.idle(SETTLE)
+
+    case.note('swap 30 cycles into a refresh, no mid change')
+    case.modify(a, 2, centre + 300, 10)
+    assert case.host.bank_swap(0, 0, 0x71, seq=case.next_seq[0]) == 0
+    case.add(a, BID, 3, centre - 70, 1, gap=30)
+    case.idle(60)
+    case.read(SCMD_DONE)
+    case.read(book_state(0))
+    for k in range(0, 256, 3):
+        strike, sigma, expiry, rate = sources[k]
+        assert case.host.stage(k, 0, (strike, sigma * 0.6, expiry, rate)) == 0
+    case.write(PRM_STRIKE, 7 | 1 << 16)
+    assert case.write(PRM_WRITE, 3) == 2
+    case.idle(SETTLE)
+
+    case.note('swap back at a mid change 20 cycles into a refresh')
+    case.modify(a, 1, centre - 200, 10)
+    assert case.host.bank_swap(0, 0, 0x72, seq=case.next_seq[0]) == 0
+    case.modify(a, 2, centre + 150, 10, gap=20)
+    case.idle(60)
+    case.read(SCMD_DONE)
+    case.read(book_state(0))
+    for k in range(1, 256, 3):
+        strike, sigma, expiry, rate = sources[k]
+        assert case.host.stage(k, 1, (strike, sigma * 1.2, expiry, rate)) == 0
+    case.quiet()
+
+    case.note('exact swap after quiescence')
+    assert case.host.bank_swap(0, 0, 0x73, seq=case.next_seq[0]) == 0
+    case.add(a, BID, 4, centre - 71, 1, latency=(40, 170))
+    case.idle(SETTLE)
+    case.read(book_state(0))
+    return case
+
+
+def case_registers():
+    case = Case('registers')
+    a, b = 0xC30, 0xC31
+    case.read(IRQ_STATUS)
+    case.read(STATUS)
+
+    case.note('staging registers and IRQ_ENABLE')
+    staging = [0x040, 0x044, 0x048, 0x04C, 0x050, 0x060, 0x064, 0x068, 0x06C,
+               0x080, 0x084, 0x088, 0x08C, 0x090, 0x094, IRQ_ENABLE]
+    for pattern in (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0):
+        for addr in staging:
+            case.write(addr, pattern)
+        for addr in staging:
+            case.read(addr)
+    for addr in staging:
+        case.write(addr, 0x1234567 * (addr + 1))
+    for addr in staging:
+        case.read(addr)
+    case.write(IRQ_ENABLE, 0x0F)
+    case.read(IRQ_ENABLE)
+    for addr in (0x00C, 0x030, 0x0A0, 0x140, 0x240, 0x414, 0x5FC, 0xFFC):
+        case.write(addr, 0xFFFFFFFF if addr != 0x00C else 0)
+        case.read(addr)
+
+    case.note('pending commands in STATUS')
+    case.host.add_instrument(0, 0, a, 0, 0x01, seq=1)
+    case.host.add_instrument(1, 1, b, 4096, 0x02, seq=1)
+    case.host.add_instrument(2, 2, 0xC33, 0, 0x03, seq=3)
+    case.host.add_block(0, 0, 3, 0x0003, 0x04, seq=2)
+    case.read(STATUS)
+    case.read(BOUND)
+    case.host.stage(48, 0, (2000.0, 0.3, 0.25, 0.01))
+    case.host.stage(48, 1, (2000.0, 0.3, 0.25, 0.01))
+    case.host.stage(49, 0, (2010.0, 0.3, 0.25, 0.01))
+    case.host.stage(49, 1, (2010.0, 0.3, 0.25, 0.01))
+    case.add(a, BID, 1, 999, 5, seq=1)
+    case.add(a, ASK, 2, 1001, 5)
+    case.idle(100)
+    case.read(STATUS)
+    case.add(b, ASK, 3, 5000, 5, feed=1, seq=1)
+    for n in range(5):
+        case.add(0xBEEF, BID, 1, 1, 1, feed=2)
+    case.quiet()
+    case.read(STATUS)
+    case.read(BOUND)
+    case.read(BCMD_DONE)
+    case.read(SCMD_DONE)
+    for book in (0, 1, 2):
+        case.read(book_state(book))
+
+    case.note('PRM_STATE for owned and free strikes')
+    for strike, bank in ((48, 0), (49, 1), (50, 0), (63, 0), (64, 0), (4095, 1)):
+        case.write(PRM_STRIKE, strike | bank << 16)
+        case.read(PRM_STATE)
+    case.write(PRM_STRIKE, 48)
+    assert case.write(PRM_WRITE, 3) == 2
+    case.write(PRM_STRIKE, 50)
+    assert case.write(PRM_WRITE, 3) == 0
+
+    case.note('swap and refused commands')
+    case.host.bank_swap(0, 0, 0x05)
+    case.add(0xBEEF, BID, 1, 1, 1)
+    case.quiet()
+    case.read(SCMD_DONE)
+    case.read(book_state(0))
+    case.write(PRM_STRIKE, 48)
+    case.read(PRM_STATE)
+    case.host.add_block(1, 1, 3, 0x0100, 0x06)
+    case.add(b, ASK, 4, 5001, 5, feed=1)
+    case.quiet()
+    case.read(SCMD_DONE)
+    case.host.add_instrument(0, 1, 0xC32, 0, 0x07)
+    case.add(a, BID, 5, 998, 5)
+    case.quiet()
+    case.read(BCMD_DONE)
+    case.read(book_cnt(1, 4))
+    case.host.remove_instrument(1, 0, 0x08)
+    case.add(b, ASK, 6, 5002, 5, feed=1)
+    case.quiet()
+    case.read(BCMD_DONE)
+    case.read(book_cnt(0, 4))
+    case.host.stale_clear(0, 0, 0x09)
+    case.add(a, BID, 7, 997, 5)
+    case.quiet()
+    case.read(BCMD_DONE)
+
+    case.note('refused pushes')
+    seq = case.next_seq[3]
+    for n in range(4):
+        assert case.host.stale_clear(3, 9, 0x10 + n, seq=seq + 10 + n) == 0
+    assert case.host.stale_clear(3, 9, 0x14, seq=seq + 20) == 2
+    assert case.host.add_strike(3, 9, 600, 0x15, seq=seq + 30) == 0
+    assert case.host.add_strike(3, 9, 601, 0x16, seq=seq + 29) == 2
+    case.read(STATUS)
+    case.read(IRQ_STATUS)
+
+    case.note('error sources and IRQ_STATUS')
+    case.write(IRQ_STATUS, 0xFF)
+    case.read(IRQ_STATUS)
+    case.ev(ADD, ASK, a, 8, 1003, 5, seq=case.next_seq[0] + 3)
+    case.ev(ADD, ASK, a, 9, 1003, 5, seq=case.next_seq[0] - 2)
+    case.add(0xBEEF, BID, 1, 1, 1)
+    case.delete(b, 0x99, feed=1)
+    case.quiet()
+    case.read(IRQ_STATUS)
+    case.read(STALE)
+    for book in (0, 1):
+        case.read(book_state(book))
+    case.write(IRQ_STATUS, 0x0F)
+    case.read(IRQ_STATUS)
+    case.write(IRQ_STATUS, 0xF0)
+    case.read(IRQ_STATUS)
+    for _ in range(32):
+        case.add(0xBEEF, BID, 1, 1, 1, feed=3)
+    case.quiet()
+    case.read(IRQ_STATUS)
+    case.read(STATUS)
+
+    case.note('counters and COUNTER_CLEAR')
+    read_book_registers(case, range(3), range(4))
+    case.write(CTRL, 0x100)
+    case.read(CTRL)
+    read_book_registers(case, range(3), range(4))
+    case.write(CTRL, 0x1)
+    case.ev(ADD, ASK, a, 10, 1003, 5, seq=case.next_seq[0] + 100)
+    case.quiet()
+    case.read(feed_cnt(0, 0))
+    case.read(feed_cnt(0, 1))
+    case.read(IRQ_STATUS)
+    return case
+
 CASES = [case_basic, case_random_books, case_forwarding, case_errors, case_deltas, case_corners, case_dr1,
-         case_dr2, case_dr3, case_dr4, case_dr5, case_dr6, case_dr9, case_dr13, case_reset, case_bank_swap]
+         case_dr2, case_dr3, case_dr4, case_dr5, case_dr6, case_dr9, case_dr13, case_reset, case_bank_swap,
+         case_restarts, case_unbalanced_chain, case_reconfig_load, case_swap_midrefresh, case_registers]
 
 
 def main():

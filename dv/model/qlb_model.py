@@ -548,7 +548,7 @@ class Model:
     def refresh(self, index, seq):
         """Computes the book's chain at its ln S, as if the refresh runs to its end."""
         book = self.books[index]
-        values, emitted, repeats, shown = {}, [], [], {}
+        values, emitted, repeats, shown, forced = {}, [], [], {}, []
         for k in sorted(book.chain):
             s = self.strikes[k]
             call = call_delta(book.ln_s, s.prm[book.bank])
@@ -559,6 +559,8 @@ class Model:
             if not dirty:
                 assert call == s.last, f'strike {k} left clean off its rail'
                 continue
+            if s.force:
+                forced.append(k)
             if s.force or call != s.last:
                 emitted.append(k)
                 if s.force and call == s.shown:
@@ -568,7 +570,7 @@ class Model:
             s.rail, s.last, s.force, s.marked = rail_of(call), call, False, False
         return dict(stamp=seq, book=index, gen=book.gen, bank=book.bank, ln_s=book.ln_s,
                     mid=book.mid, values=values, emitted=emitted, repeats=repeats,
-                    shown=shown)
+                    shown=shown, forced=forced)
 
     # REGISTERS
 
@@ -637,9 +639,15 @@ class Model:
             window = (signed32(regs.get(0x090, 0)), signed32(regs.get(0x094, 0)))
             return self.prm_write(select & 0xFFF, select >> 16 & 1, prm, window, self.staged_source,
                                   data & 1, data >> 1 & 1)
-        elif 0x040 <= addr <= 0x094:
-            regs[addr] = data & MASK32
+        elif addr in STAGING_FIELDS:
+            regs[addr] = data & STAGING_FIELDS[addr]
         return 0
+
+
+# RW staging registers and the bits they keep, the rest read as 0
+STAGING_FIELDS = {0x040: MASK32, 0x044: MASK32, 0x048: MASK32, 0x04C: MASK32, 0x050: 0x1FFF,
+                  0x060: MASK32, 0x064: MASK32, 0x068: 0xFFF, 0x06C: 0xFFFF,
+                  0x080: 0x10FFF, 0x084: MASK32, 0x088: 0x3F03FFFF, 0x08C: MASK32, 0x090: MASK32, 0x094: MASK32}
 
 
 def signed32(value):

@@ -8,7 +8,7 @@ from host import encode, window
 from qlb_model import (ADD, ASK, BID, BOOK_DUP_ADD, BOOK_FULL, BOOK_QTY, BOOK_UNKNOWN, CLEAR, DELETE,
                        EXECUTE, FEED_GAP, FEED_OLD, MODIFY, Model, call_delta, call_of_d1, d1_fixed, fold0,
                        fold1, ln_s)
-from gen_cases import same_set_ids
+from gen_cases import Case, bind, chain, same_set_ids
 
 EMPTY = (0, 0, 0, 0, 0, 0, 0)
 
@@ -183,6 +183,41 @@ def test_command_fifo_rules():
     model.event(2, ADD, BID, 7, 10, 1, 1, 1)
     model.event(2, ADD, BID, 7, 11, 1, 1, 1)
     assert model.books[0].gen == 2 and model.books[0].bank == 0
+
+
+def test_command_restarts_cover_the_chain():
+    case = Case('restart_probe')
+    bind(case, [(0, 0, 0x42, 0)])
+    case.add(0x42, BID, 1, 1999, 5)
+    case.add(0x42, ASK, 2, 2001, 5)
+    case.quiet()
+    sources = {k: (3990.0 + 10 * k, 0.2, 0.5, 0.01) for k in range(4)}
+    chain(case, 0, 0, sources, lambda: case.add(0x42, BID, 0x100 + case.slot, 1900, 1))
+    case.idle(400)
+
+    # mid change, a swap restarting it, then a removal in the next slot
+    seq = case.next_seq[0]
+    case.host.bank_swap(0, 0, 0x21, seq=seq + 1)
+    case.host.remove_strike(0, 0, 3, 0x22, seq=seq + 2)
+    case.add(0x42, BID, 3, 2000, 5)
+    case.add(0x42, BID, 4, 1950, 1)
+    case.add(0x42, BID, 5, 1951, 1)
+    case.quiet()
+    kept = {(v['stamp'], v['strike']): v for v in case.vlines if not v['omit']}
+    assert all((seq, k) in kept for k in range(4))
+    assert [k for k in range(4) if (seq + 1, k) in kept] == [0, 1, 2]
+    assert all(kept[(seq + 1, k)]['bank'] == 1 and kept[(seq + 1, k)]['call'] == kept[(seq, k)]['call']
+               for k in range(3))
+    assert not [line for line in case.dlt if line and line.startswith('M ')]
+
+    # a removal long after the add keeps the add's stamp
+    seq = case.next_seq[0]
+    case.host.add_strike(0, 0, 3, 0x23, seq=seq)
+    case.add(0x42, BID, 6, 1952, 1)
+    case.idle(400)
+    case.host.remove_strike(0, 0, 3, 0x24, seq=seq + 1)
+    case.add(0x42, BID, 7, 1953, 1)
+    assert all((seq, k) in {(v['stamp'], v['strike']) for v in case.vlines if not v['omit']} for k in range(4))
 
 
 if __name__ == '__main__':

@@ -1,6 +1,4 @@
-// Skid buffer with a registered ready. While the buffer is empty the beat
-// passes straight through; a beat that meets a stalled output is held here and
-// the input ready falls the next cycle.
+// Skid buffer with a registered ready.
 module qlb_skid #(
     parameter int WIDTH = 8
 ) (
@@ -19,6 +17,7 @@ module qlb_skid #(
   logic             full_r;
   logic [WIDTH-1:0] data_r;
 
+  // While empty the beat passes straight through, so o_data is not registered
   assign o_ready = !full_r;
   assign o_valid = full_r || i_valid;
   assign o_data  = full_r ? data_r : i_data;
@@ -35,11 +34,25 @@ module qlb_skid #(
     end
   end
 
-  // Storage holds data only, so it needs no reset
+  // Held beat
   always_ff @(posedge i_clk) begin
     if (!full_r && i_valid && !i_ready) begin
       data_r <= i_data;
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic output_stall;
+
+  assign output_stall = o_valid && !i_ready;
+
+  a_valid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) output_stall |=> o_valid)
+  else $error("qlb_skid: beat dropped while stalled");
+  a_data_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) output_stall |=> $stable(o_data))
+  else $error("qlb_skid: beat changed while stalled");
+`endif
 
 endmodule

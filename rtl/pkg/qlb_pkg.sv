@@ -384,12 +384,13 @@ package qlb_pkg;
     rail_e   rail;
   } lane_result_t;
 
-  // Strike add and removal as seen by the lanes
+  // Strike adds or removals of one block as seen by the lanes
   typedef struct packed {
-    logic    valid;
-    strike_t strike;
-    addcnt_t addcnt;
-    logic    alive;  // added, or removed when clear
+    logic                                   valid;
+    block_t                                 block;
+    logic [BLOCK_STRIKES-1:0]               mask;    // strikes of the block that change
+    logic [BLOCK_STRIKES-1:0][ADDCNT_W-1:0] addcnt;  // new add count of each strike
+    logic                                   alive;   // added, or removed when clear
   } strike_evt_t;
 
   // HOST PARAMETER WRITES

@@ -7,6 +7,7 @@ module qlb_cdf_table
     localparam int INDEX_W = $clog2(CDF_SEGS)
 ) (
     input  logic               i_clk,
+    input  logic               i_rst_n,
     input  logic               i_rd_en,
     input  logic [INDEX_W-1:0] i_index,
     output logic [ENTRY_W-1:0] o_lo,
@@ -309,10 +310,22 @@ module qlb_cdf_table
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Only reads issued after reset are checked, so a random initial state passes
+  logic read_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= i_rd_en;
+    end
+  end
+
   a_monotonic :
-  assert property (@(posedge i_clk) $past(i_rd_en) |-> (o_hi >= o_lo));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid_r |-> (o_hi >= o_lo));
   a_span :
-  assert property (@(posedge i_clk) $past(i_rd_en) |-> ((o_hi - o_lo) < (1 << SPAN_W)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r |-> ((o_hi - o_lo) < (1 << SPAN_W)));
 `endif
 
 endmodule

@@ -55,6 +55,7 @@ module qlb_delta_cdf
 
   qlb_cdf_table u_table (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_rd_en(valid_r[0]),
       .i_index(magnitude_r[RAIL_BIT-1:D1_FRAC]),
       .o_lo   (entry_lo),

@@ -25,6 +25,7 @@ module qlb_delta_filter
 );
 
   localparam delta_t CALL_MAX = {1'b0, {(DELTA_W - 1) {1'b1}}};
+  localparam int BLOCK_LANE_STRIKES = BLOCK_STRIKES / NUM_LANES;
 
   typedef logic [LSTRIKE_W-1:0] index_t;
 
@@ -32,15 +33,20 @@ module qlb_delta_filter
   logic    alive_r  [LANE_STRIKES];
   logic    emitted_r[LANE_STRIKES];
   addcnt_t addcnt_r [LANE_STRIKES];
-  logic    evt_lane;
-  index_t  evt_index;
   index_t  index;
   logic    evt_hit;
+  addcnt_t evt_addcnt;
 
-  assign evt_lane  = i_strike_evt.valid && (i_strike_evt.strike[0] == LANE[0]);
-  assign evt_index = i_strike_evt.strike[STRIKE_W-1:1];
-  assign index     = i_strike[STRIKE_W-1:1];
-  assign evt_hit   = evt_lane && (evt_index == index);
+  assign index = i_strike[STRIKE_W-1:1];
+
+  // Event on the strike in the filter cycle
+  always_comb begin
+    logic [BSTRIKE_W-1:0] offset;
+    offset = i_strike[BSTRIKE_W-1:0];
+    evt_hit = i_strike_evt.valid && (i_strike[STRIKE_W-1:BSTRIKE_W] == i_strike_evt.block)
+        && i_strike_evt.mask[offset];
+    evt_addcnt = i_strike_evt.addcnt[offset];
+  end
 
   // An add or removal in the filter cycle applies before the result, so a result
   // of the old add is dropped as soon as the event is seen.
@@ -56,7 +62,7 @@ module qlb_delta_filter
     if (evt_hit) begin
       alive = i_strike_evt.alive;
       if (i_strike_evt.alive) begin
-        addcnt  = i_strike_evt.addcnt;
+        addcnt  = evt_addcnt;
         emitted = 1'b0;
       end
     end
@@ -117,11 +123,17 @@ module qlb_delta_filter
         addcnt_r[i]  <= '0;
       end
     end else begin
-      if (evt_lane) begin
-        alive_r[evt_index] <= i_strike_evt.alive;
-        if (i_strike_evt.alive) begin
-          addcnt_r[evt_index]  <= i_strike_evt.addcnt;
-          emitted_r[evt_index] <= 1'b0;
+      for (int k = 0; k < BLOCK_LANE_STRIKES; k++) begin
+        int     j;
+        index_t evt_index;
+        j = NUM_LANES * k + LANE;
+        evt_index = {i_strike_evt.block, (BSTRIKE_W - 1)'(k)};
+        if (i_strike_evt.valid && i_strike_evt.mask[j]) begin
+          alive_r[evt_index] <= i_strike_evt.alive;
+          if (i_strike_evt.alive) begin
+            addcnt_r[evt_index]  <= i_strike_evt.addcnt[j];
+            emitted_r[evt_index] <= 1'b0;
+          end
         end
       end
       if (emit) begin

@@ -59,10 +59,9 @@ module qlb_sched
   // verilator lint_on UNUSEDSIGNAL
   block_t                        apply_block;
   cmd_status_e                   apply_status;
-  logic                          op_push;
+  mid_token_t                    token_r;
+  logic                          op_valid;
   strike_op_t                    op;
-  logic                          op_full;
-  logic                          op_busy;
   cmd_done_t                     done_r;
   cnt_evt_t                      cnt_r;
 
@@ -95,14 +94,41 @@ module qlb_sched
       .o_scmd_accept(o_scmd_accept),
       .o_empty      (o_scmd_empty),
       .i_token      (i_token),
-      .i_hold       (op_full),
       .o_apply_valid(apply_valid),
       .o_apply      (apply)
   );
 
+  // TOKEN STAGE
+  // The token waits one cycle for the due compare of its command, so that the
+  // token and its command are applied in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      token_r.valid <= 1'b0;
+    end else begin
+      token_r.valid <= i_token.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_token.valid) begin
+      token_r.feed        <= i_token.feed;
+      token_r.seq         <= i_token.seq;
+      token_r.seq_ok      <= i_token.seq_ok;
+      token_r.book_valid  <= i_token.book_valid;
+      token_r.book        <= i_token.book;
+      token_r.has_mid     <= i_token.has_mid;
+      token_r.mid_changed <= i_token.mid_changed;
+      token_r.ln_s        <= i_token.ln_s;
+      token_r.clr_valid   <= i_token.clr_valid;
+      token_r.clr_book    <= i_token.clr_book;
+      token_r.stale       <= i_token.stale;
+    end
+  end
+
   // TOKEN AND COMMAND
   // A stale clear, a new ln S and the command of one token all take the token's
-  // sequence as stamp, so they are served as one refresh.
+  // sequence as stamp, so they are served as one refresh. A command stamps its
+  // book even when the mid did not move.
   always_comb begin
     ln_s_nxt        = ln_s_r;
     stamp_nxt       = stamp_r;
@@ -114,31 +140,31 @@ module qlb_sched
     owner_nxt       = owner_r;
     restart         = '0;
     force_books     = '0;
-    op_push         = 1'b0;
+    op_valid        = 1'b0;
     op              = '0;
     apply_status    = CMD_ST_OK;
     apply_block     = apply.strike[STRIKE_W-1:BSTRIKE_W];
 
-    if (i_token.valid) begin
-      stale_nxt = i_token.stale;
+    if (token_r.valid) begin
+      stale_nxt = token_r.stale;
       for (int u = 0; u < NUM_BOOKS; u++) begin
-        if (stale_r[u] && !i_token.stale[u]) begin
+        if (stale_r[u] && !token_r.stale[u]) begin
           restart[u]     = 1'b1;
           force_books[u] = 1'b1;
-          stamp_nxt[u]   = i_token.seq;
+          stamp_nxt[u]   = token_r.seq;
         end
       end
-      if (i_token.clr_valid) begin
-        has_mid_nxt[i_token.clr_book] = 1'b0;
+      if (token_r.clr_valid) begin
+        has_mid_nxt[token_r.clr_book] = 1'b0;
       end
       // A mid that returns after a loss restarts the refresh even at an old value
-      if (i_token.book_valid) begin
-        if (i_token.has_mid && (i_token.mid_changed || !has_mid_nxt[i_token.book])) begin
-          ln_s_nxt[i_token.book]  = i_token.ln_s;
-          stamp_nxt[i_token.book] = i_token.seq;
-          restart[i_token.book]   = 1'b1;
+      if (token_r.book_valid) begin
+        if (token_r.has_mid && (token_r.mid_changed || !has_mid_nxt[token_r.book])) begin
+          ln_s_nxt[token_r.book]  = token_r.ln_s;
+          stamp_nxt[token_r.book] = token_r.seq;
+          restart[token_r.book]   = 1'b1;
         end
-        has_mid_nxt[i_token.book] = i_token.has_mid;
+        has_mid_nxt[token_r.book] = token_r.has_mid;
       end
     end
 
@@ -149,7 +175,7 @@ module qlb_sched
           gen_nxt[apply.book]     = gen_r[apply.book] + 1'b1;
           restart[apply.book]     = 1'b1;
           force_books[apply.book] = 1'b1;
-          stamp_nxt[apply.book]   = i_token.seq;
+          stamp_nxt[apply.book]   = token_r.seq;
         end
         SCMD_ADD_STRIKE, SCMD_ADD_BLOCK: begin
           if (owner_valid_r[apply_block] && (owner_r[apply_block] != apply.book)) begin
@@ -157,8 +183,8 @@ module qlb_sched
           end else begin
             owner_valid_nxt[apply_block] = 1'b1;
             owner_nxt[apply_block] = apply.book;
-            stamp_nxt[apply.book] = i_token.seq;
-            op_push = 1'b1;
+            stamp_nxt[apply.book] = token_r.seq;
+            op_valid = 1'b1;
             op.alive = 1'b1;
             op.block = apply_block;
             op.mask = (apply.kind == SCMD_ADD_BLOCK) ? apply.mask
@@ -166,14 +192,14 @@ module qlb_sched
           end
         end
         SCMD_REMOVE_STRIKE: begin
-          op_push  = 1'b1;
+          op_valid = 1'b1;
           op.alive = 1'b0;
           op.block = apply_block;
           op.mask  = bmask_t'(1) << apply.strike[BSTRIKE_W-1:0];
         end
         SCMD_REMOVE_BLOCK: begin
           owner_valid_nxt[apply_block] = 1'b0;
-          op_push                      = 1'b1;
+          op_valid                     = 1'b1;
           op.alive                     = 1'b0;
           op.block                     = apply_block;
           op.mask                      = '1;
@@ -220,10 +246,8 @@ module qlb_sched
   qlb_sched_strike u_strike (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_op_push   (op_push),
+      .i_op_valid  (op_valid),
       .i_op        (op),
-      .o_op_full   (op_full),
-      .o_op_busy   (op_busy),
       .o_add_valid (add_valid),
       .o_add_block (add_block),
       .o_strike_evt(o_strike_evt),
@@ -239,8 +263,8 @@ module qlb_sched
   );
 
   // HOST WRITES
-  // A write waits for pending strike operations and for recent dispatches of the
-  // same strike and bank, so the lanes never see it in the middle of a read.
+  // A write waits for recent dispatches of the same strike and bank, so the
+  // lanes never see it in the middle of a read.
   dispatch_t [PRM_GUARD-1:0] history_r;
   block_t                    prm_block;
   logic                      prm_refuse;
@@ -254,7 +278,7 @@ module qlb_sched
     prm_block = i_prm_wr.strike[STRIKE_W-1:BSTRIKE_W];
     prm_refuse = strike_valid[i_prm_wr.strike] && owner_valid_r[prm_block]
         && (bank_r[owner_r[prm_block]] == i_prm_wr.bank);
-    prm_wait = op_busy;
+    prm_wait = 1'b0;
     for (int h = 0; h <= PRM_GUARD; h++) begin
       // verilator lint_off UNUSEDSIGNAL
       // Only strikes and bank of a past dispatch matter to a write
@@ -296,6 +320,8 @@ module qlb_sched
       .i_ready        (ready),
       .i_ln_s         (ln_s_r),
       .i_bank         (bank_r),
+      .i_ln_s_nxt     (ln_s_nxt),
+      .i_bank_nxt     (bank_nxt),
       .i_restart      (restart),
       .i_force        (force_books),
       .i_add_valid    (add_valid),
@@ -334,7 +360,8 @@ module qlb_sched
       .i_stamp       (stamp_r),
       .i_bank        (bank_r),
       .i_gen         (gen_r),
-      .i_hold        (op_busy),
+      .i_hold_valid  (op_valid),
+      .i_hold_block  (op.block),
       .o_rearm_valid (rearm_valid),
       .o_rearm_block (rearm_block),
       .o_rearm_force (rearm_force),
@@ -380,18 +407,19 @@ module qlb_sched
       ? dispatch_nxt.lane[0].strike[STRIKE_W-1:BSTRIKE_W]
       : dispatch_nxt.lane[1].strike[STRIKE_W-1:BSTRIKE_W]]);
 
-  a_dispatch_idle_ops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dispatch_nxt.valid |-> !op_busy);
+  a_apply_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apply_valid |-> token_r.valid && token_r.seq_ok && (token_r.feed == apply.feed));
 
   a_prm_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prm_wr_done |=> !o_prm_wr_done);
 
-  a_gen_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (bank_r == $past(
-      bank_r
-  )) || (gen_r != $past(
-      gen_r
-  )));
+  // Checked on the next-state values, so no sample from before reset is used
+  for (genvar u = 0; u < NUM_BOOKS; u++) begin : g_book_check
+    a_gen_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bank_nxt[u] != bank_r[u]) |-> (gen_nxt[u] == gen_r[u] + 1'b1));
+  end
 `endif
 
 endmodule

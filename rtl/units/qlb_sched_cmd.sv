@@ -12,8 +12,7 @@ module qlb_sched_cmd
     // Commands need only the feed and sequence of a token
     input  mid_token_t                 i_token,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       i_hold,         // no room to apply a command
-    output logic                       o_apply_valid,
+    output logic                       o_apply_valid,  // the cycle after the token
     output scmd_t                      o_apply
 );
 
@@ -35,15 +34,35 @@ module qlb_sched_cmd
   end
 
   // DUE COMMAND
+  // The sequence compare is a stage of its own. The head is popped in the token
+  // cycle, so a token of the same feed in the next cycle already sees the next head.
+  logic  due;
+  logic  apply_valid_r;
+  scmd_t apply_r;
+
   always_comb begin
-    scmd_t token_head;
-    token_head = head[i_token.feed];
-    o_apply_valid = i_token.valid && i_token.seq_ok && !o_empty[i_token.feed] && !i_hold
-        && (token_head.immediate || (token_head.seq <= i_token.seq));
-    o_apply = token_head;
+    due = i_token.valid && i_token.seq_ok && !o_empty[i_token.feed]
+        && (head[i_token.feed].immediate || (head[i_token.feed].seq <= i_token.seq));
     pop = '0;
-    pop[i_token.feed] = o_apply_valid;
+    pop[i_token.feed] = due;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apply_valid_r <= 1'b0;
+    end else begin
+      apply_valid_r <= due;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (due) begin
+      apply_r <= head[i_token.feed];
+    end
+  end
+
+  assign o_apply_valid = apply_valid_r;
+  assign o_apply       = apply_r;
 
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_feed
     qlb_fifo #(
@@ -75,9 +94,11 @@ module qlb_sched_cmd
   a_accept_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_scmd_accept |-> i_scmd_valid);
 
-  a_apply_accepted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_apply_valid |-> i_token.valid && i_token.seq_ok);
+  a_due_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) due |-> i_token.valid && i_token.seq_ok);
+
+  a_apply_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_valid |-> !$isunknown(o_apply));
 
   for (genvar f = 0; f < NUM_FEEDS; f++) begin : g_count_check
     a_count_range :

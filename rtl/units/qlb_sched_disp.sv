@@ -20,7 +20,8 @@ module qlb_sched_disp
     input  seq_t       [  NUM_BOOKS-1:0] i_stamp,
     input  book_vec_t                    i_bank,
     input  gen_t       [  NUM_BOOKS-1:0] i_gen,
-    input  logic                         i_hold,          // strike operations pending
+    input  logic                         i_hold_valid,    // strike operation applied this cycle
+    input  block_t                       i_hold_block,
     // REARM OF A HELD BLOCK
     output logic                         o_rearm_valid,
     output block_t                       o_rearm_block,
@@ -71,6 +72,7 @@ module qlb_sched_disp
   bmask_t                 pick       [NUM_LANES];
   bmask_t                 sent;
   logic                   owned;
+  logic                   held;
   logic                   ready;
   logic                   send;
   strike_t                lane_strike[NUM_LANES];
@@ -82,6 +84,9 @@ module qlb_sched_disp
     if (!owned) begin
       live = '0;
     end
+
+    // A block whose strikes change this cycle waits a cycle for their new state
+    held = i_hold_valid && (i_hold_block == head.block);
 
     for (int l = 0; l < NUM_LANES; l++) begin
       bmask_t lane_live;
@@ -95,7 +100,7 @@ module qlb_sched_disp
       end
     end
 
-    send = !empty && ready && (live != '0) && (credit_r != '0) && !i_hold;
+    send = !empty && ready && (live != '0) && (credit_r != '0) && !held;
     sent = send ? (pick[0] | pick[1]) : '0;
 
     // A block of a book that lost its mid or went stale is handed back to the scan

@@ -5,14 +5,13 @@ package qlb_sched_pkg;
   // SIZES
   localparam int UNION_W = 16;  // upper bits of ln S kept in block window unions
   localparam int BLKQ_DEPTH = 4;  // scanned blocks waiting for the dispatcher
-  localparam int OPQ_DEPTH = 4;  // strike operations waiting to be applied
   localparam int PRM_GUARD = 4;  // dispatch cycles a parameter write waits behind
   localparam int CREDIT_W = $clog2(DLT_FIFO_DEPTH + 1);
 
   typedef logic [BLOCK_STRIKES-1:0] bmask_t;
   typedef logic signed [UNION_W-1:0] union_t;
 
-  // Add or removal of the strikes of one block, applied one strike a cycle
+  // Add or removal of the strikes of one block, applied in one cycle
   typedef struct packed {
     logic   alive;
     block_t block;

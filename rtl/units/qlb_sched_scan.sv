@@ -11,6 +11,8 @@ module qlb_sched_scan
     input  book_vec_t                     i_ready,          // has a mid and not stale
     input  ln_t         [  NUM_BOOKS-1:0] i_ln_s,
     input  book_vec_t                     i_bank,
+    input  ln_t         [  NUM_BOOKS-1:0] i_ln_s_nxt,       // ln S and bank of the next cycle
+    input  book_vec_t                     i_bank_nxt,
     // MARKS
     input  book_vec_t                     i_restart,        // whole chain to scan
     input  book_vec_t                     i_force,          // whole chain dirty
@@ -50,8 +52,10 @@ module qlb_sched_scan
   union_t                  union_lo_r[NUM_BLOCKS][2];
   union_t                  union_hi_r[NUM_BLOCKS][2];
 
-  // Candidates are registered, so they may lag the marks by a cycle. The lag only
-  // reorders the scan, because a block leaves the todo set only when it is read.
+  // Candidates are registered from the ln S and bank of the next cycle, so they
+  // are in place with the restart that the new ln S brings. Rail flags may lag
+  // by a cycle, which only reorders the scan, because a block leaves the todo
+  // set only when it is read.
   always_comb begin
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       union_t ln_upper;
@@ -60,9 +64,9 @@ module qlb_sched_scan
       logic   in_window;
       logic   above;
       logic   below;
-      ln_upper = i_ln_s[i_owner[b]][LN_W-1-:UNION_W];
-      lo = union_lo_r[b][i_bank[i_owner[b]]];
-      hi = union_hi_r[b][i_bank[i_owner[b]]];
+      ln_upper = i_ln_s_nxt[i_owner[b]][LN_W-1-:UNION_W];
+      lo = union_lo_r[b][i_bank_nxt[i_owner[b]]];
+      hi = union_hi_r[b][i_bank_nxt[i_owner[b]]];
       in_window = (ln_upper >= lo) && (ln_upper <= hi);
       above = ln_upper > hi;
       below = ln_upper < lo;

@@ -1,4 +1,4 @@
-// Per-strike chain state and rails, and the engine that applies strike adds and removals.
+// Per-strike chain state and rails, with strike adds and removals applied a block at a time.
 module qlb_sched_strike
   import qlb_pkg::*;
   import qlb_sched_pkg::*;
@@ -6,10 +6,8 @@ module qlb_sched_strike
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     // OPERATIONS
-    input  logic                           i_op_push,
+    input  logic                           i_op_valid,
     input  strike_op_t                     i_op,
-    output logic                           o_op_full,
-    output logic                           o_op_busy,
     output logic                           o_add_valid,
     output block_t                         o_add_block,
     output strike_evt_t                    o_strike_evt,
@@ -29,7 +27,6 @@ module qlb_sched_strike
     output logic         [ NUM_BLOCKS-1:0] o_any_high
 );
 
-  localparam int OPQ_CNT_W = $clog2(OPQ_DEPTH + 1);
   localparam int FLIGHT_W = 4;  // dispatches of one strike between dispatch and result
 
   typedef logic [FLIGHT_W-1:0] flight_t;
@@ -45,56 +42,19 @@ module qlb_sched_strike
   flight_t     [NUM_STRIKES-1:0] flight_r;
   flight_t     [NUM_STRIKES-1:0] flight_nxt;
 
-  // OPERATION QUEUE
-  strike_op_t                    op_head;
-  logic                          op_empty;
-  logic                          op_pop;
-  logic        [  OPQ_CNT_W-1:0] op_count;
-  bmask_t                        op_done_r;
-  bmask_t                        op_done_nxt;
-  bmask_t                        op_live;
-  bmask_t                        op_pick;
+  // OPERATION MASK
+  // A removal skips strikes that are already out of the chain
+  bmask_t                        op_mask;
   logic                          op_exec;
-  strike_t                       op_strike;
+  strike_evt_t                   evt_nxt;
   strike_evt_t                   evt_r;
 
-  qlb_fifo #(
-      .WIDTH($bits(strike_op_t)),
-      .DEPTH(OPQ_DEPTH)
-  ) u_op_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_op_push),
-      .i_data (i_op),
-      .i_pop  (op_pop),
-      .o_data (op_head),
-      .o_empty(op_empty),
-      .o_full (o_op_full),
-      .o_count(op_count)
-  );
-
-  // A removal skips strikes that are already out of the chain
   always_comb begin
-    op_live = op_head.mask & ~op_done_r;
-    if (!op_head.alive) begin
-      op_live &= valid_r[{op_head.block, {BSTRIKE_W{1'b0}}}+:BLOCK_STRIKES];
+    op_mask = i_op.mask;
+    if (!i_op.alive) begin
+      op_mask &= valid_r[{i_op.block, {BSTRIKE_W{1'b0}}}+:BLOCK_STRIKES];
     end
-    op_pick = op_live & (~op_live + 1'b1);
-    op_exec = !op_empty && (op_live != '0);
-    op_pop = !op_empty && ((op_live & ~op_pick) == '0);
-    op_strike = {op_head.block, {BSTRIKE_W{1'b0}}};
-    for (int j = 0; j < BLOCK_STRIKES; j++) begin
-      if (op_pick[j]) begin
-        op_strike[BSTRIKE_W-1:0] = BSTRIKE_W'(j);
-      end
-    end
-    if (op_pop) begin
-      op_done_nxt = '0;
-    end else if (op_exec) begin
-      op_done_nxt = op_done_r | op_pick;
-    end else begin
-      op_done_nxt = op_done_r;
-    end
+    op_exec = i_op_valid && (op_mask != '0);
   end
 
   // STRIKE STATE
@@ -107,6 +67,7 @@ module qlb_sched_strike
     rail_nxt   = rail_r;
     force_nxt  = force_r;
     flight_nxt = flight_r;
+    evt_nxt    = '0;
 
     for (int l = 0; l < NUM_LANES; l++) begin
       strike_t s;
@@ -130,37 +91,41 @@ module qlb_sched_strike
       end
     end
 
-    if (op_exec) begin
-      valid_nxt[op_strike]  = op_head.alive;
-      addcnt_nxt[op_strike] = addcnt_r[op_strike] + 1'b1;
-      rail_nxt[op_strike]   = RAIL_NONE;
-      force_nxt[op_strike]  = op_head.alive;
-      flight_nxt[op_strike] = '0;
+    evt_nxt.valid = op_exec;
+    evt_nxt.block = i_op.block;
+    evt_nxt.mask  = op_mask;
+    evt_nxt.alive = i_op.alive;
+    for (int j = 0; j < BLOCK_STRIKES; j++) begin
+      strike_t s;
+      s = {i_op.block, BSTRIKE_W'(j)};
+      evt_nxt.addcnt[j] = addcnt_r[s] + 1'b1;
+      if (op_exec && op_mask[j]) begin
+        valid_nxt[s]  = i_op.alive;
+        addcnt_nxt[s] = addcnt_r[s] + 1'b1;
+        rail_nxt[s]   = RAIL_NONE;
+        force_nxt[s]  = i_op.alive;
+        flight_nxt[s] = '0;
+      end
     end
   end
 
   // verilator lint_off WIDTHCONCAT
-  // The reset of the add counts is one wide constant, which is intended
+  // The reset of the add counts and flight counts is one wide constant, which is intended
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r   <= '0;
-      addcnt_r  <= '0;
-      rail_r    <= '0;  // every strike at RAIL_NONE
-      force_r   <= '0;
-      flight_r  <= '0;
-      op_done_r <= '0;
-      evt_r     <= '0;
+      valid_r  <= '0;
+      addcnt_r <= '0;
+      rail_r   <= '0;  // every strike at RAIL_NONE
+      force_r  <= '0;
+      flight_r <= '0;
+      evt_r    <= '0;
     end else begin
-      valid_r      <= valid_nxt;
-      addcnt_r     <= addcnt_nxt;
-      rail_r       <= rail_nxt;
-      force_r      <= force_nxt;
-      flight_r     <= flight_nxt;
-      op_done_r    <= op_done_nxt;
-      evt_r.valid  <= op_exec;
-      evt_r.strike <= op_strike;
-      evt_r.addcnt <= addcnt_r[op_strike] + 1'b1;
-      evt_r.alive  <= op_head.alive;
+      valid_r  <= valid_nxt;
+      addcnt_r <= addcnt_nxt;
+      rail_r   <= rail_nxt;
+      force_r  <= force_nxt;
+      flight_r <= flight_nxt;
+      evt_r    <= evt_nxt;
     end
   end
   // verilator lint_on WIDTHCONCAT
@@ -182,9 +147,8 @@ module qlb_sched_strike
     assign o_any_high[b] = |high;
   end
 
-  assign o_op_busy    = !op_empty;
-  assign o_add_valid  = op_exec && op_head.alive;
-  assign o_add_block  = op_head.block;
+  assign o_add_valid  = op_exec && i_op.alive;
+  assign o_add_block  = i_op.block;
   assign o_strike_evt = evt_r;
   assign o_valid      = valid_r;
   assign o_addcnt     = addcnt_r;
@@ -193,15 +157,15 @@ module qlb_sched_strike
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_op_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_count <= OPQ_CNT_W'(OPQ_DEPTH));
+  a_evt_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_strike_evt.valid |-> (o_strike_evt.mask != '0));
 
-  a_op_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_push |-> !o_op_full)
-  else $error("qlb_sched_strike: operation pushed while full");
-
-  a_evt_one_strike :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_exec |-> $onehot(op_pick));
+  a_evt_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_strike_evt.valid |-> ((o_strike_evt.mask
+      & valid_r[{o_strike_evt.block, {BSTRIKE_W{1'b0}}}+:BLOCK_STRIKES])
+      == (o_strike_evt.alive ? o_strike_evt.mask : '0)))
+  else $error("qlb_sched_strike: strike event does not match the chain state");
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_result_check
     // A result whose add count is stale leaves the rail alone
@@ -222,6 +186,13 @@ module qlb_sched_strike
     a_result_parity :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_result[l].valid |-> (32'(i_result[l].strike[0]) == l));
+
+    // The block of an operation is never dispatched in the cycle it is applied
+    a_dispatch_applied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        op_exec && i_dispatch.valid && i_dispatch.lane[l].valid
+        |-> (i_dispatch.lane[l].strike[STRIKE_W-1:BSTRIKE_W] != i_op.block))
+    else $error("qlb_sched_strike: strike dispatched before its operation applied");
   end
 `endif
 

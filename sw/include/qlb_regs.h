@@ -1,15 +1,7 @@
-/*
- * Queenstown-LOB host register map, as fixed by doc/interface.rst (Registers).
- *
- * All registers are 32 bits on the AXI4-Lite port. Offsets are byte offsets.
- * Each field has a _SHIFT (position of its lowest bit) and a _MASK (the field's
- * bits in place, already shifted). Reserved bits read as 0; unmapped reads
- * return 0 and unmapped writes are ignored, both with OKAY.
- */
 #ifndef QLB_REGS_H
 #define QLB_REGS_H
 
-/* IDENTIFICATION AND SIZES ------------------------------------------------ */
+/* IDENTIFICATION AND SIZES */
 #define QLB_REG_ID                0x000u /* RO */
 #define QLB_ID_VALUE              0x514C4231u
 
@@ -27,7 +19,7 @@
 #define QLB_SIZE1_TICKS_SHIFT     16
 #define QLB_SIZE1_TICKS_MASK      0xFFFF0000u
 
-/* CONTROL AND STATUS ------------------------------------------------------ */
+/* CONTROL AND STATUS */
 #define QLB_REG_CTRL              0x00Cu /* WO, bits are pulses, reads 0 */
 #define QLB_CTRL_RESYNC_SHIFT     0      /* one bit per feed */
 #define QLB_CTRL_RESYNC_MASK      0x0000000Fu
@@ -43,7 +35,7 @@
 #define QLB_STATUS_SCMD_EMPTY_SHIFT  8   /* sched-command FIFO empty, per feed */
 #define QLB_STATUS_SCMD_EMPTY_MASK   0x00000F00u
 
-/* INTERRUPTS -------------------------------------------------------------- */
+/* INTERRUPTS */
 #define QLB_REG_IRQ_STATUS        0x014u /* RW1C */
 #define QLB_REG_IRQ_ENABLE        0x018u /* RW, same bits */
 #define QLB_IRQ_STALE_SHIFT       0  /* a book's stale flag is set */
@@ -64,13 +56,13 @@
 #define QLB_IRQ_SCMD_DONE         (1u << QLB_IRQ_SCMD_DONE_SHIFT)
 #define QLB_IRQ_ALL_MASK          0x000000FFu
 
-/* BOOK STATUS ------------------------------------------------------------- */
+/* BOOK STATUS */
 #define QLB_REG_STALE             0x01Cu /* RO, [15:0] stale flag per book */
 #define QLB_STALE_MASK            0x0000FFFFu
-#define QLB_REG_BOUND             0x020u /* RO, [15:0] book bound per book */
+#define QLB_REG_BOUND             0x020u /* RO, [15:0] book bound to an instrument */
 #define QLB_BOUND_MASK            0x0000FFFFu
 
-/* Last applied command, BCMD_DONE and SCMD_DONE share the fields */
+/* Last applied command */
 #define QLB_REG_BCMD_DONE         0x024u /* RO */
 #define QLB_REG_SCMD_DONE         0x028u /* RO */
 #define QLB_DONE_TAG_SHIFT        0
@@ -80,7 +72,7 @@
 #define QLB_DONE_VALID_SHIFT      31 /* one applied since reset */
 #define QLB_DONE_VALID            0x80000000u
 
-/* BOOK COMMANDS ----------------------------------------------------------- */
+/* BOOK COMMANDS */
 #define QLB_REG_BCMD_SEQ_LO       0x040u /* RW, sequence [31:0] */
 #define QLB_REG_BCMD_SEQ_HI       0x044u /* RW, sequence [63:32] */
 #define QLB_REG_BCMD_INSTR        0x048u /* RW, instrument */
@@ -101,13 +93,13 @@
 #define QLB_BCMD_PUSH_TAG_SHIFT   16
 #define QLB_BCMD_PUSH_TAG_MASK    0x00FF0000u
 
-/* Book command kinds (BCMD_PUSH.KIND) */
+/* Book command kinds */
 #define QLB_BCMD_ADD_INSTR        0u
 #define QLB_BCMD_REMOVE_INSTR     1u
 #define QLB_BCMD_SLIDE            2u
 #define QLB_BCMD_STALE_CLEAR      3u
 
-/* SCHED COMMANDS ---------------------------------------------------------- */
+/* SCHED COMMANDS */
 #define QLB_REG_SCMD_SEQ_LO       0x060u /* RW, sequence [31:0] */
 #define QLB_REG_SCMD_SEQ_HI       0x064u /* RW, sequence [63:32] */
 #define QLB_REG_SCMD_TARGET       0x068u /* RW, [11:0] strike, or block for block kinds */
@@ -129,25 +121,21 @@
 #define QLB_SCMD_PUSH_TAG_SHIFT   16
 #define QLB_SCMD_PUSH_TAG_MASK    0x00FF0000u
 
-/* Sched command kinds (SCMD_PUSH.KIND) */
+/* Sched command kinds */
 #define QLB_SCMD_BANK_SWAP        0u
 #define QLB_SCMD_ADD_STRIKE       1u
 #define QLB_SCMD_REMOVE_STRIKE    2u
 #define QLB_SCMD_ADD_BLOCK        3u
 #define QLB_SCMD_REMOVE_BLOCK     4u
 
-/* Command status (BCMD_DONE/SCMD_DONE.STATUS and command records) */
+/* Command status */
 #define QLB_CMD_ST_OK             0u
-#define QLB_CMD_ST_BOUND          1u /* add: book or (feed, instrument) bound */
+#define QLB_CMD_ST_BOUND          1u /* book or (feed, instrument) already bound */
 #define QLB_CMD_ST_UNBOUND        2u /* book not bound to the command's feed */
-#define QLB_CMD_ST_SLIDE_BEST     3u /* slide would push a best out of the window */
-#define QLB_CMD_ST_SLIDE_BUSY     4u /* slide already pending */
-#define QLB_CMD_ST_SLIDE_ARG      5u /* shift not a multiple of a leaf or too large */
+#define QLB_CMD_ST_SLIDE_ARG      5u /* slide refused */
 #define QLB_CMD_ST_OWNER          6u /* strike block owned by another book */
-#define QLB_CMD_ST_ORDER          7u /* command sequence not after the last queued */
-#define QLB_CMD_ST_FULL           8u /* command FIFO full */
 
-/* STRIKE PARAMETERS ------------------------------------------------------- */
+/* STRIKE PARAMETERS */
 #define QLB_REG_PRM_STRIKE        0x080u /* RW */
 #define QLB_PRM_STRIKE_STRIKE_SHIFT 0
 #define QLB_PRM_STRIKE_STRIKE_MASK  0x00000FFFu
@@ -179,7 +167,7 @@
 #define QLB_PRM_STATE_OWNER_BANK_SHIFT 8
 #define QLB_PRM_STATE_OWNER_BANK      0x00000100u
 
-/* PER-BOOK STATE ---------------------------------------------------------- */
+/* PER-BOOK STATE */
 #define QLB_REG_BOOK_STATE(b)     (0x100u + 4u * (unsigned)(b)) /* RO */
 #define QLB_BOOK_STATE_GEN_SHIFT   0
 #define QLB_BOOK_STATE_GEN_MASK    0x000000FFu
@@ -192,8 +180,7 @@
 #define QLB_BOOK_STATE_FEED_SHIFT  12
 #define QLB_BOOK_STATE_FEED_MASK   0x00003000u
 
-/* COUNTERS ---------------------------------------------------------------- */
-/* 32 bits, saturate at 0xFFFFFFFF, cleared by CTRL.COUNTER_CLEAR */
+/* COUNTERS */
 #define QLB_REG_FEED_CNT(f, k)    (0x200u + 16u * (unsigned)(f) + 4u * (unsigned)(k)) /* RO */
 #define QLB_FEED_CNT_GAP          0u
 #define QLB_FEED_CNT_OLD          1u
@@ -207,11 +194,11 @@
 #define QLB_BOOK_CNT_QTY          3u
 #define QLB_BOOK_CNT_CMD_REJ      4u
 
-/* SIZES OF THE FULL BUILD ------------------------------------------------- */
+/* SIZES OF THE FULL BUILD */
 #define QLB_NUM_FEEDS             4u
 #define QLB_MAX_BOOKS             16u
 
-/* AXI4-LITE RESPONSES ----------------------------------------------------- */
+/* AXI4-LITE RESPONSES */
 #define QLB_RESP_OKAY             0u
 #define QLB_RESP_SLVERR           2u
 

@@ -503,10 +503,18 @@ module tb_best;
 
   task automatic drive_slot(slot_s slot, int gap);
     int need;
-    need = slot.meta.bcmd.valid ? 2 : 1;
+    int waited;
+    need   = slot.meta.bcmd.valid ? 2 : 1;
+    waited = 0;
     while (credits < need) begin
       @(posedge clk);
       idle_inputs();
+      waited++;
+      if (waited > 4 * LVL_FIFO_DEPTH + 1000) begin
+        $display("FAIL cycle %0d: level credits never came back", cycle);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "tb_best failed");
+      end
     end
     credits -= need;
     @(posedge clk);

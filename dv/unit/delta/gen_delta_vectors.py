@@ -125,6 +125,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--strikes", type=int, required=True)
     parser.add_argument("--books", type=int, required=True)
+    parser.add_argument("--block-strikes", type=int, required=True)
     parser.add_argument("--dispatches", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--samples", type=int, default=200000, help="extra accuracy samples")
@@ -146,6 +147,19 @@ def main():
     calls = []
     d1s = []
 
+    block_strikes = args.block_strikes
+
+    def event(members, live):
+        """Strike event line for strikes of one block, all added or all removed."""
+        block = members[0] // block_strikes
+        mask = 0
+        counts = 0
+        for s in members:
+            j = s % block_strikes
+            mask |= 1 << j
+            counts |= addcnt[s] << (4 * j)
+        return f"E {block} {int(live)} {mask:x} {counts:x}"
+
     def check(call, ln_s, strike):
         if strike.real is not None and strike.real[1] >= SIGMA_ROOT_T_MIN:
             calls.append(call)
@@ -156,11 +170,14 @@ def main():
         def load_strikes():
             for (bank, s), p in params.items():
                 w.step(0, [f"P {bank} {s} {p.ln_k} {p.inv_m} {p.inv_sh} {p.c}"])
+            blocks = {}
             for s in pool:
                 if s not in never_added:
                     alive[s] = True
                     first[s] = True
-                    w.step(0, [f"E {s} {addcnt[s]} 1"])
+                    blocks.setdefault(s // block_strikes, []).append(s)
+            for members in blocks.values():
+                w.step(0, [event(members, True)])
 
         w.step(0, ["R 100"])
         load_strikes()
@@ -210,18 +227,27 @@ def main():
                     i += 1
                 previous = pair
 
-                # Strike add or removal in this step, often on a strike of this dispatch
+                # Strike add or removal in this step, often on a strike of this dispatch,
+                # and often on more strikes of its block
                 if rng.random() < 0.04:
                     candidates = [s for s in pair if s is not None] or pool
                     target = rng.choice(candidates) if rng.random() < 0.6 else rng.choice(pool)
+                    members = [target]
+                    if rng.random() < 0.5:
+                        block = target // block_strikes
+                        members += [s for s in pool
+                                    if s // block_strikes == block and s != target and rng.random() < 0.7]
                     if alive[target] and rng.random() < 0.4:
-                        alive[target] = False
-                        lines.append(f"E {target} {addcnt[target]} 0")
+                        members = [s for s in members if alive[s]]
+                        for s in members:
+                            alive[s] = False
+                        lines.append(event(members, False))
                     else:
-                        alive[target] = True
-                        addcnt[target] = (addcnt[target] + 1) % 16
-                        first[target] = True
-                        lines.append(f"E {target} {addcnt[target]} 1")
+                        for s in members:
+                            alive[s] = True
+                            addcnt[s] = (addcnt[s] + 1) % 16
+                            first[s] = True
+                        lines.append(event(members, True))
 
                 fields = []
                 for lane, s in enumerate(pair):

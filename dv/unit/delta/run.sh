@@ -18,13 +18,13 @@ verilator "${flags[@]}" -o tb_mult_bw --Mdir obj_mult --top-module tb_mult_bw \
 
 for size in full small; do
   defines=()
-  strikes=4096 books=16 dispatches=20000
+  strikes=4096 books=16 block=16 dispatches=20000
   if [ "$size" = small ]; then
     defines=(-DQLB_SMALL)
-    strikes=8 books=2 dispatches=10000
+    strikes=8 books=2 block=4 dispatches=10000
   fi
   python3 "$root/dv/unit/delta/gen_delta_vectors.py" --strikes $strikes --books $books \
-    --dispatches $dispatches --seed 1 --out "$size.vec"
+    --block-strikes $block --dispatches $dispatches --seed 1 --out "$size.vec"
   verilator "${flags[@]}" "${defines[@]}" -o tb_delta --Mdir "obj_$size" --top-module tb_delta \
     "${sources[@]}" "$root/dv/unit/delta/tb_delta.sv" > "build_$size.log"
   "./obj_$size/tb_delta" +vectors="$size.vec" | grep -E "tb_delta:|passed|FAIL"

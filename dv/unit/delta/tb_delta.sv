@@ -79,6 +79,7 @@ module tb_delta;
   int prm_same_cycle = 0;
   int prm_cycle_before = 0;
   int evt_in_flight = 0;
+  int evt_multi = 0;  // strike events of more than one strike
   int beats = 0;
   int resets = 0;
   int lost = 0;  // dispatches and beats thrown away by a reset
@@ -137,12 +138,16 @@ module tb_delta;
           step.prm.win = '{lo: 32'h5a5a5a5a, hi: 32'ha5a5a5a5};
         end
         "E": begin
-          fields = $sscanf(line, "E %d %d %d", a[0], a[1], a[2]);
+          logic [BLOCK_STRIKES-1:0]               mask;
+          logic [BLOCK_STRIKES-1:0][ADDCNT_W-1:0] counts;
+          fields = $sscanf(line, "E %d %d %h %h", a[0], a[1], mask, counts);
           step.has_evt    = 1'b1;
           step.evt.valid  = 1'b1;
-          step.evt.strike = strike_t'(a[0]);
-          step.evt.addcnt = addcnt_t'(a[1]);
-          step.evt.alive  = a[2][0];
+          step.evt.block  = block_t'(a[0]);
+          step.evt.alive  = a[1][0];
+          step.evt.mask   = mask;
+          step.evt.addcnt = counts;
+          fields -= 3;
         end
         "D": begin
           fields = $sscanf(
@@ -209,16 +214,22 @@ module tb_delta;
 
   function automatic void model_cycle(int cycle, bit has_evt, strike_evt_t evt);
     if (has_evt) begin
-      for (int k = 0; k < flights.size(); k++) begin
-        for (int l = 0; l < NUM_LANES; l++) begin
-          if (flights[k].dispatch.lane[l].valid && flights[k].dispatch.lane[l].strike == evt.strike)
-            evt_in_flight++;
+      if ($countones(evt.mask) > 1) evt_multi++;
+      for (int j = 0; j < BLOCK_STRIKES; j++) begin
+        int s;
+        if (!evt.mask[j]) continue;
+        s = int'(evt.block) * BLOCK_STRIKES + j;
+        for (int k = 0; k < flights.size(); k++) begin
+          for (int l = 0; l < NUM_LANES; l++) begin
+            if (flights[k].dispatch.lane[l].valid && int'(flights[k].dispatch.lane[l].strike) == s)
+              evt_in_flight++;
+          end
         end
-      end
-      m_alive[evt.strike] = evt.alive;
-      if (evt.alive) begin
-        m_addcnt[evt.strike]  = evt.addcnt;
-        m_emitted[evt.strike] = 1'b0;
+        m_alive[s] = evt.alive;
+        if (evt.alive) begin
+          m_addcnt[s]  = evt.addcnt[j];
+          m_emitted[s] = 1'b0;
+        end
       end
     end
     while (flights.size() != 0 && flights[0].cycle + FILTER_DELAY == cycle) begin
@@ -507,6 +518,7 @@ module tb_delta;
     if (prm_same_cycle == 0) fail("no parameter write in the cycle of its read");
     if (prm_cycle_before == 0) fail("no parameter write one cycle before its read");
     if (evt_in_flight == 0) fail("no strike event with a result in flight");
+    if (evt_multi == 0) fail("no strike event of more than one strike");
     if (resets == 0 || lost == 0) fail("no reset under traffic");
 
     $display("tb_delta: %0d cycles, %0d beats, %0d dropped, %0d suppressed, %0d forced", cycle,
@@ -514,8 +526,9 @@ module tb_delta;
     $display(
         "tb_delta: %0d back to back, %0d two apart, %0d writes in the read cycle, %0d one before",
         back_to_back, two_apart, prm_same_cycle, prm_cycle_before);
-    $display("tb_delta: %0d strike events with a result in flight, %0d resets losing %0d",
-             evt_in_flight, resets, lost);
+    $display("tb_delta: %0d strike events with a result in flight, %0d of several strikes",
+             evt_in_flight, evt_multi);
+    $display("tb_delta: %0d resets losing %0d", resets, lost);
     $display("qlb_delta: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "qlb_delta test failed");
     $finish;

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Directed unit test of qlb_ingress and qlb_cfg, full and small builds.
-# Usage: dv/unit/ingress_cfg/run.sh [build_dir]
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 OUT=${1:-build/ingress_cfg}
@@ -16,7 +14,8 @@ for build in full small; do
     -Mdir "$dir" --top-module tb_ingress_cfg -o tb $RTL $TB >"$dir/build.log" 2>&1 \
     || { echo "build failed ($build), see $dir/build.log"; tail -20 "$dir/build.log"; exit 1; }
   echo "== $build"
-  "$dir/tb" | tee "$dir/run.log" | grep -v '^- ' || true
+  "$dir/tb" >"$dir/run.log" 2>&1 || rc=1
+  grep -v '^- ' "$dir/run.log" || true
   grep -q ' 0 failed' "$dir/run.log" || rc=1
 done
 exit $rc

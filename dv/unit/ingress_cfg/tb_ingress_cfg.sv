@@ -1,13 +1,9 @@
-// Directed unit test of qlb_ingress and qlb_cfg, wired as in qlb_top. The
-// testbench stands in for the order table (init done, level credits), best
-// (stale flags) and sched (command accept, parameter write answer), and drives
-// the other count sources. Every expected value is written out by hand from
-// doc/interface.rst.
+// Directed unit test of qlb_ingress and qlb_cfg.
 `timescale 1ns / 1ps
 module tb_ingress_cfg;
   import qlb_pkg::*;
 
-  // REGISTER OFFSETS (interface.rst, Registers)
+  // REGISTER OFFSETS
   localparam logic [15:0] R_ID = 16'h000, R_SIZE0 = 16'h004, R_SIZE1 = 16'h008;
   localparam logic [15:0] R_CTRL = 16'h00C, R_STATUS = 16'h010, R_IRQ_STATUS = 16'h014;
   localparam logic [15:0] R_IRQ_ENABLE = 16'h018, R_STALE = 16'h01C, R_BOUND = 16'h020;
@@ -41,51 +37,51 @@ module tb_ingress_cfg;
   localparam logic [31:0] BASE_MASK = 32'hFFFF_FFC0;
 `endif
 
-  // ---------------------------------------------------------------------------
   // DUT
-  // ---------------------------------------------------------------------------
+  // The testbench stands in for the order table, best and sched, and drives the
+  // other count sources.
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = !clk;
 
-  logic                   ev_tvalid = 1'b0;
-  logic                   ev_tready;
-  logic [EV_DATA_W-1:0]   ev_tdata = '0;
-  logic [EV_USER_W-1:0]   ev_tuser = '0;
-  logic [1:0]             ev_tid = '0;
-  logic                   init_done = 1'b0;
-  logic [1:0]             lvl_credit = '0;
-  logic                   slot_hold = 1'b0;
-  slot_t                  slot;
-  logic [NUM_FEEDS-1:0]   resync;
-  logic                   bcmd_valid;
-  bcmd_t                  bcmd;
-  logic                   bcmd_accept;
-  logic [NUM_FEEDS-1:0]   bcmd_empty;
-  cmd_done_t              bcmd_done;
-  book_vec_t              bound;
-  feed_t [NUM_BOOKS-1:0]  book_feed;
-  cnt_evt_t [NUM_CNT_SRC-1:0] cnt;
-  cnt_evt_t               tb_cnt[3];
+  logic                        ev_tvalid = 1'b0;
+  logic                        ev_tready;
+  logic      [  EV_DATA_W-1:0] ev_tdata = '0;
+  logic      [  EV_USER_W-1:0] ev_tuser = '0;
+  logic      [            1:0] ev_tid = '0;
+  logic                        init_done = 1'b0;
+  logic      [            1:0] lvl_credit = '0;
+  logic                        slot_hold = 1'b0;
+  slot_t                       slot;
+  logic      [  NUM_FEEDS-1:0] resync;
+  logic                        bcmd_valid;
+  bcmd_t                       bcmd;
+  logic                        bcmd_accept;
+  logic      [  NUM_FEEDS-1:0] bcmd_empty;
+  cmd_done_t                   bcmd_done;
+  book_vec_t                   bound;
+  feed_t     [  NUM_BOOKS-1:0] book_feed;
+  cnt_evt_t  [NUM_CNT_SRC-1:0] cnt;
+  cnt_evt_t                    tb_cnt           [3];
 
-  logic                   awvalid = 1'b0, wvalid = 1'b0, bready = 1'b0;
-  logic                   arvalid = 1'b0, rready = 1'b0;
-  logic                   awready, wready, bvalid, arready, rvalid;
-  logic [15:0]            awaddr = '0, araddr = '0;
-  logic [31:0]            wdata = '0, rdata;
-  logic [3:0]             wstrb = '0;
-  logic [1:0]             bresp, rresp;
-  logic                   irq;
+  logic awvalid = 1'b0, wvalid = 1'b0, bready = 1'b0;
+  logic arvalid = 1'b0, rready = 1'b0;
+  logic awready, wready, bvalid, arready, rvalid;
+  logic [15:0] awaddr = '0, araddr = '0;
+  logic [31:0] wdata = '0, rdata;
+  logic [3:0] wstrb = '0;
+  logic [1:0] bresp, rresp;
+  logic      irq;
 
-  logic                   scmd_valid;
-  scmd_t                  scmd;
-  logic                   scmd_accept = 1'b1;
-  cmd_done_t              scmd_done = '0;
-  prm_wr_t                prm_wr;
-  logic                   prm_wr_done = 1'b0;
-  logic                   prm_wr_ok = 1'b1;
-  strike_t                state_strike;
-  book_vec_t              stale = '0;
+  logic      scmd_valid;
+  scmd_t     scmd;
+  logic      scmd_accept = 1'b1;
+  cmd_done_t scmd_done = '0;
+  prm_wr_t   prm_wr;
+  logic      prm_wr_done = 1'b0;
+  logic      prm_wr_ok = 1'b1;
+  strike_t   state_strike;
+  book_vec_t stale = '0;
 
   assign cnt[2] = tb_cnt[0];
   assign cnt[3] = tb_cnt[1];
@@ -161,9 +157,7 @@ module tb_ingress_cfg;
       .i_cnt         (cnt)
   );
 
-  // ---------------------------------------------------------------------------
   // CHECKS
-  // ---------------------------------------------------------------------------
   int n_pass = 0;
   int n_fail = 0;
 
@@ -176,19 +170,17 @@ module tb_ingress_cfg;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
-  // MONITORS: cycle count, accepted beats, slots, level credits
-  // ---------------------------------------------------------------------------
+  // MONITORS
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  slot_t  slot_q[$];
-  longint slot_cyc_q[$];
-  longint acc_cyc_q[$];
+  slot_t  slot_q              [$];
+  longint slot_cyc_q          [$];
+  longint acc_cyc_q           [$];
   longint last_slot_cyc = -10;
   int     consec_slots = 0;
   bit     hold_credits = 1'b0;
-  int     credit_due[longint];
+  int     credit_due          [longint];
   int     slots_in_hold = 0;
 
   always @(posedge clk) begin
@@ -201,12 +193,11 @@ module tb_ingress_cfg;
       if (cycle == last_slot_cyc + 1) consec_slots++;
       last_slot_cyc = cycle;
       if (slot_hold) slots_in_hold++;
-      // The book unit returns the slot's credits some cycles later
       credit_due[cycle+6] = 1 + int'(slot.bcmd.valid);
     end
   end
 
-  // Credits due are owed until returned, at most 2 a cycle, none while held
+  // Credit return
   int owed = 0;
   always @(negedge clk) begin
     int give;
@@ -219,9 +210,7 @@ module tb_ingress_cfg;
     lvl_credit <= 2'(give);
   end
 
-  // ---------------------------------------------------------------------------
   // DRIVERS
-  // ---------------------------------------------------------------------------
   task automatic step(int n = 1);
     repeat (n) @(negedge clk);
   endtask
@@ -279,7 +268,7 @@ module tb_ingress_cfg;
     do @(posedge clk); while (!arready);
     @(negedge clk);
     arvalid = 1'b0;
-    rready  = 1'b1;
+    rready = 1'b1;
     lat = 0;
     do begin
       @(posedge clk);
@@ -306,9 +295,8 @@ module tb_ingress_cfg;
     ev_tdata = {qty, price, id};
   endtask
 
-  // One beat, then the port idle until it is accepted
-  task automatic send_ev(int feed, int typ, logic [31:0] instr, logic [63:0] seq,
-                         int side = 0);
+  // One beat
+  task automatic send_ev(int feed, int typ, logic [31:0] instr, logic [63:0] seq, int side = 0);
     @(negedge clk);
     ev_set(feed, typ, side, instr, seq);
     ev_tvalid = 1'b1;
@@ -329,8 +317,8 @@ module tb_ingress_cfg;
 
   task automatic expect_slot(string name, int feed, logic [63:0] seq, bit seq_ok, bit apply,
                              int book, book_vec_t stale_set, bit bc_valid = 0, bit bc_ok = 0,
-                             int bc_status = 0, int bc_kind = 0, int bc_book = 0,
-                             int bc_tag = 0, logic [31:0] bc_base = '0);
+                             int bc_status = 0, int bc_kind = 0, int bc_book = 0, int bc_tag = 0,
+                             logic [31:0] bc_base = '0);
     slot_t s;
     wait_slots(1, name);
     if (slot_q.size() == 0) return;
@@ -353,7 +341,7 @@ module tb_ingress_cfg;
     end
   endtask
 
-  // Book-command push through the registers
+  // Book-command push
   task automatic push_bcmd(int kind, bit imm, int feed, int book, int tag, logic [63:0] seq,
                            logic [31:0] instr, logic [31:0] base, logic [1:0] exp_resp);
     wr(R_BCMD_SEQ_LO, seq[31:0]);
@@ -363,9 +351,7 @@ module tb_ingress_cfg;
     wr(R_BCMD_PUSH, {8'd0, 8'(tag), 4'd0, 4'(book), 2'd0, 2'(feed), 1'b0, imm, 2'(kind)}, exp_resp);
   endtask
 
-  // ---------------------------------------------------------------------------
   // TEST
-  // ---------------------------------------------------------------------------
   localparam logic [31:0] INSTR_A = 32'h0000_ABCD;
   localparam logic [31:0] INSTR_B = 32'h0000_9999;
   localparam int BK = 1;  // book used throughout (exists in both builds)
@@ -379,7 +365,7 @@ module tb_ingress_cfg;
     tb_cnt[1] = '0;
     tb_cnt[2] = '0;
 
-    // RESET AND INIT: tready stays low until the sweep is done
+    // RESET AND INIT
     step(5);
     rst_n = 1'b1;
     ev_set(0, 0, 0, INSTR_A, 64'd1);
@@ -486,7 +472,7 @@ module tb_ingress_cfg;
     expect_slot("remove then unbound", 0, 64'd253, 1, 0, 0, '0, 1, 1, 0, 1, BK, 8'h72);
     rd(R_BOUND, 32'h0);
     rd(book_cnt(BK, BC_REJ), 32'd3);
-    // Add binds before the event is matched, and a gap in the same slot marks it
+    // Add, then a gap in the same slot
     push_bcmd(0, 1, 0, 0, 8'h73, 64'd0, INSTR_B, 32'h0000_0040, OKAY);
     send_ev(0, 0, INSTR_B, 64'd260);
     expect_slot("add then gap", 0, 64'd260, 1, 1, 0, book_vec_t'(1), 1, 1, 0, 0, 0, 8'h73,
@@ -495,7 +481,7 @@ module tb_ingress_cfg;
     push_bcmd(0, 1, 0, BK, 8'h74, 64'd0, INSTR_B, 32'h0, OKAY);
     send_ev(0, 0, INSTR_B, 64'd261);
     expect_slot("pair bound", 0, 64'd261, 1, 1, 0, '0, 1, 0, 1, 0, BK, 8'h74);
-    // FIFO full: four queued on feed 2, the fifth refused
+    // Full book-command FIFO
     for (int i = 0; i < 4; i++) begin
       push_bcmd(3, 0, 2, BK, 8'h80 + i, 64'(1000 + i), INSTR_A, 32'h0, OKAY);
     end
@@ -507,14 +493,20 @@ module tb_ingress_cfg;
     send_ev(3, 0, INSTR_A, 64'd1);
     expect_slot("feed 3 stale clear unbound", 3, 64'd1, 1, 0, 0, '0, 1, 0, 2, 3, BK, 8'h90);
 
-    // RESYNC: next event of the feed is a new baseline
+    // RESYNC
     wr(R_CTRL, 32'h0000_0001);
     send_ev(0, 0, INSTR_B, 64'd7);
     expect_slot("resync baseline", 0, 64'd7, 1, 1, 0, '0);
     send_ev(0, 0, INSTR_B, 64'd6);
     expect_slot("old after resync", 0, 64'd6, 0, 0, 0, '0);
+    // Byte strobes on CTRL
+    wr(R_CTRL, 32'h0101_0101, OKAY, 4'b0010);
+    send_ev(0, 0, INSTR_B, 64'd5);
+    expect_slot("CTRL byte strobe", 0, 64'd5, 0, 0, 0, '0);
+    step(4);
+    rd(feed_cnt(0, FC_OLD), 32'd1);
 
-    // COUNTERS: several sources in one cycle, clear, clear with a count
+    // COUNTERS
     @(negedge clk);
     tb_cnt[0] = '{valid: 1'b1, code: CNT_UNKNOWN, index: 4'(BK)};
     tb_cnt[1] = '{valid: 1'b1, code: CNT_UNKNOWN, index: 4'(BK)};
@@ -533,17 +525,16 @@ module tb_ingress_cfg;
     wr(R_CTRL, 32'h0000_0100);
     rd(book_cnt(BK, BC_UNKNOWN), 32'd0);
     rd(feed_cnt(0, FC_GAP), 32'd0);
-    // A count in the cycle of the clear pulse (internal: found through the
-    // write that makes it)
+    // Count in the cycle of the clear pulse
     fork
       begin
         wr(R_CTRL, 32'h0000_0100);
       end
       begin
         @(negedge clk);
-        while (!(u_cfg.wr_go && (u_cfg.aw_addr_r == 14'(R_CTRL >> 2)))) @(negedge clk);
+        while (!(u_cfg.write_go && (u_cfg.aw_addr_r == 14'(R_CTRL >> 2)))) @(negedge clk);
         @(negedge clk);  // cycle in which the pulse is high
-        check("clear pulse cycle", 64'(u_cfg.cnt_clear_r), 64'd1);
+        check("clear pulse cycle", 64'(u_cfg.counter_clear_r), 64'd1);
         tb_cnt[0] = '{valid: 1'b1, code: CNT_FULL, index: 4'(BK)};
         @(negedge clk);
         tb_cnt[0] = '{valid: 1'b1, code: CNT_DUP_ADD, index: 4'(BK)};
@@ -554,7 +545,7 @@ module tb_ingress_cfg;
     rd(book_cnt(BK, BC_FULL), 32'd0);  // count with clear: 0
     rd(book_cnt(BK, BC_DUP), 32'd1);  // count after the clear: kept
 
-    // IRQ: enable, RW1C, stale rising edge
+    // INTERRUPTS
     wr(R_IRQ_STATUS, 32'hFFFF_FFFF);
     rd(R_IRQ_STATUS, 32'h0);
     check("irq low", 64'(irq), 64'd0);
@@ -598,11 +589,11 @@ module tb_ingress_cfg;
         check("prm ln_k", 64'($unsigned(prm_wr.prm.ln_k)), 64'hDEAD_BEEF);
         step(10);
         check("prm held", 64'(prm_wr.valid), 64'd1);
-        prm_wr_ok = 1'b0;
+        prm_wr_ok   = 1'b0;
         prm_wr_done = 1'b1;
         step();
         prm_wr_done = 1'b0;
-        prm_wr_ok = 1'b1;
+        prm_wr_ok   = 1'b1;
       end
     join
     check("prm released", 64'(prm_wr.valid), 64'd0);
@@ -613,7 +604,7 @@ module tb_ingress_cfg;
     rd(R_SCMD_DONE, 32'h8000_0642);
     rd(R_IRQ_STATUS, 32'h0000_00A0, 32'h0000_00A0);  // CMD_REJECT, SCMD_DONE
 
-    // THROUGHPUT AND LATENCY: one event every 2 cycles, tready never falls
+    // THROUGHPUT AND LATENCY
     slot_q.delete();
     slot_cyc_q.delete();
     acc_cyc_q.delete();
@@ -643,7 +634,7 @@ module tb_ingress_cfg;
       check("no consecutive slots", 64'(consec_slots), 64'd0);
     end
 
-    // BURST OF 16 BACK TO BACK: absorbed, then issued every 2 cycles
+    // BURST OF 16
     slot_q.delete();
     slot_cyc_q.delete();
     acc_cyc_q.delete();
@@ -668,8 +659,9 @@ module tb_ingress_cfg;
       end
     end
 
-    // CREDITS: no returns stop the gate after LVL_FIFO_DEPTH slots; the FIFO and
-    // skid fill and tready falls; releasing the credits drains every beat
+    // LEVEL CREDITS
+    // With no credits returned the gate stops after LVL_FIFO_DEPTH slots, and
+    // tready falls once the FIFO and the skid buffer are full.
     slot_q.delete();
     slot_cyc_q.delete();
     acc_cyc_q.delete();
@@ -702,8 +694,8 @@ module tb_ingress_cfg;
       end
     end
 
-    // SLOT HOLD: no slot while held. A command pushed while an event of its
-    // feed waits in the FIFO applies to the next event only.
+    // SLOT HOLD
+    // A command pushed while a beat of its feed waits applies to the next beat.
     slot_q.delete();
     slot_cyc_q.delete();
     step(20);

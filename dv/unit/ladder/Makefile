@@ -20,6 +20,7 @@ define_small := -DQLB_SMALL
 test: $(foreach size,$(SIZES),run_$(size))
 
 $(BUILD)/%/tb: $(RTL) tb_qlb_ladder.sv tb.f
+	mkdir -p $(BUILD)/$*
 	$(VERILATOR_SIM) $(define_$*) -Mdir $(BUILD)/$* --top-module tb_qlb_ladder -o tb -F tb.f
 
 run_%: $(BUILD)/%/tb

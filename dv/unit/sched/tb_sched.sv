@@ -111,6 +111,8 @@ module tb_sched;
   bit lane_alive[NUM_STRIKES];
   addcnt_t lane_addcnt[NUM_STRIKES];
   int evt_count;
+  int evt_beats;
+  int done_seen;
 
   // Last dispatch of each strike since its add
   bit d_seen[NUM_STRIKES];
@@ -182,16 +184,26 @@ module tb_sched;
 
   task automatic monitor();
     int sidx;
-    sidx = (cyc - 2) % HIST;
+    sidx = (cyc - 3) % HIST;
     if (!rst_n) return;
+    if (scmd_done.valid) done_seen++;
 
-    // Strike events
+    // Strike events, one block at a time
     if (strike_evt.valid) begin
-      evt_count++;
-      lane_alive[strike_evt.strike]  = strike_evt.alive;
-      lane_addcnt[strike_evt.strike] = strike_evt.addcnt;
-      d_seen[strike_evt.strike]      = 1'b0;
-      rail_now[strike_evt.strike]    = RAIL_NONE;
+      cycle_check(strike_evt.mask != '0, "strike event without strikes");
+      evt_beats++;
+      for (int j = 0; j < BLOCK_STRIKES; j++) begin
+        strike_t s;
+        if (!strike_evt.mask[j]) continue;
+        s = strike_t'(int'(strike_evt.block) * BLOCK_STRIKES + j);
+        cycle_check(strike_evt.alive || lane_alive[s], $sformatf(
+                    "removal of strike %0d that the lanes do not hold", s));
+        evt_count++;
+        lane_alive[s]  = strike_evt.alive;
+        lane_addcnt[s] = strike_evt.addcnt[j];
+        d_seen[s]      = 1'b0;
+        rail_now[s]    = RAIL_NONE;
+      end
     end
 
     // Dispatches
@@ -302,7 +314,7 @@ module tb_sched;
       token = token_next;
       token_pending = 1'b0;
     end
-    // Snapshot after this cycle's token, for the dispatch seen two cycles later
+    // Snapshot after this cycle's token, for the dispatch seen three cycles later
     snap[cyc%HIST] = books;
     snap_own_valid[cyc%HIST] = own_valid;
     snap_owner[cyc%HIST] = owner;
@@ -413,7 +425,8 @@ module tb_sched;
     token_next = t;
     token_pending = 1'b1;
     step();
-    // The done record follows the token by one cycle
+    // The done record follows the token by two cycles
+    step();
     step();
     if (applied) begin
       check(scmd_done.valid && scmd_done.tag == cmd.tag && scmd_done.status == status, $sformatf(
@@ -477,6 +490,34 @@ module tb_sched;
     )].size() > 0) begin
       send_token(book, 1'b0, 1'b0, '0, stale_vec());
       idle(18);
+    end
+  endtask
+
+  // Tokens without a mid at one every 2 cycles, the sustained slot rate
+  task automatic token_burst(input int book, input int count);
+    for (int i = 0; i < count; i++) begin
+      mid_token_t  t;
+      int          feed;
+      bit          applied;
+      scmd_t       cmd;
+      cmd_status_e status;
+      feed = feed_of(book);
+      feed_seq[feed]++;
+      t = '0;
+      t.valid = 1'b1;
+      t.feed = feed_t'(feed);
+      t.seq = feed_seq[feed];
+      t.seq_ok = 1'b1;
+      t.stale = stale_vec();
+      model_apply(feed, t.seq, applied, cmd, status);
+      if (applied) begin
+        expect_done++;
+        if (status != CMD_ST_OK) expect_rej++;
+      end
+      token_next = t;
+      token_pending = 1'b1;
+      step();
+      step();
     end
   endtask
 
@@ -641,6 +682,9 @@ module tb_sched;
     result = '0;
     first_disp_cycle = -1;
     timing_on = 1'b0;
+    evt_count = 0;
+    evt_beats = 0;
+    done_seen = 0;
     for (int u = 0; u < NUM_BOOKS; u++) books[u] = '{default: 0};
     for (int f = 0; f < NUM_FEEDS; f++) feed_seq[f] = 100;
     for (int s = 0; s < NUM_STRIKES; s++) begin
@@ -672,7 +716,9 @@ module tb_sched;
       flush_cmds(1);
     end
     check(evt_count == 2 * CHAIN_STRIKES, $sformatf(
-          "%0d strike events for %0d adds", evt_count, 2 * CHAIN_STRIKES));
+          "%0d strikes in strike events for %0d adds", evt_count, 2 * CHAIN_STRIKES));
+    check(evt_beats == 2 * CHAIN_BLOCKS, $sformatf(
+          "%0d strike events for %0d block adds", evt_beats, 2 * CHAIN_BLOCKS));
     check(disp_count == 0, "dispatch before any book had a mid");
     quiesce();
     check_final("setup");
@@ -864,6 +910,54 @@ module tb_sched;
     flush_cmds(3 % NUM_BOOKS);
     check(scmd_empty == '1, "command FIFOs empty");
     check(expect_done > 0, "commands were applied");
+
+    // COMMAND DRAIN AT THE SLOT RATE
+    // Block commands named at consecutive sequences are applied one per token
+    // with no deferral, so the FIFO is empty after as many tokens as commands.
+    begin
+      seq_t next;
+      int   done_before;
+      int   beats_before;
+      push_cmd(SCMD_REMOVE_BLOCK, 0, 0, '0, 1'b1, '0, tag++);
+      flush_cmds(0);
+      quiesce();
+      for (int round = 0; round < 2; round++) begin
+        next = feed_seq[feed_of(0)] + 1;
+        for (int i = 0; i < SCMD_FIFO_DEPTH; i++) begin
+          push_cmd((i % 2 == 0) ? SCMD_ADD_BLOCK : SCMD_REMOVE_BLOCK, 0, 0, full_mask, 1'b0,
+                   next + seq_t'(i), tag++);
+        end
+        done_before  = done_seen;
+        beats_before = evt_beats;
+        token_burst(0, SCMD_FIFO_DEPTH);
+        idle(4);
+        check(done_seen - done_before == SCMD_FIFO_DEPTH, $sformatf(
+              "%0d commands done for %0d tokens", done_seen - done_before, SCMD_FIFO_DEPTH));
+        check(evt_beats - beats_before == SCMD_FIFO_DEPTH, $sformatf(
+              "%0d strike events for %0d block commands", evt_beats - beats_before, SCMD_FIFO_DEPTH
+              ));
+        check(scmd_empty[feed_of(0)], "command FIFO empty after the burst");
+      end
+      push_cmd(SCMD_ADD_BLOCK, 0, 0, full_mask, 1'b1, '0, tag++);
+      mid(0, base_ln + ONE / 17);
+      quiesce();
+      check_final("command drain");
+    end
+
+    // REMOVE AND ADD WITHOUT A MID CHANGE
+    // The re-added strike goes out with the stamp of the token that added it
+    begin
+      seq_t next;
+      next = feed_seq[feed_of(0)] + 1;
+      push_cmd(SCMD_REMOVE_STRIKE, 0, 1, '0, 1'b0, next, tag++);
+      push_cmd(SCMD_ADD_STRIKE, 0, 1, '0, 1'b0, next + 1, tag++);
+      send_token(0, 1'b1, 1'b1, books[0].ln_s, stale_vec());
+      send_token(0, 1'b1, 1'b1, books[0].ln_s, stale_vec());
+      quiesce();
+      check(d_seen[1] && d_stamp[1] == next + 1, $sformatf(
+            "re-added strike 1 stamp %0d, expected %0d", d_stamp[1], next + 1));
+      check_final("remove and add");
+    end
 
     // HOST WRITES
     // The active bank of a strike in a chain is refused, the shadow bank taken

@@ -1,0 +1,94 @@
+Queenstown-LOB design notes
+===========================
+
+The block has two pipelines. The book pipeline (ingress, order table, ladder,
+best tracker, mid and log) is in order with a fixed latency, and it carries
+one event every 2 cycles. That 2-cycle slot is the unit of issue. The delta
+pipeline (scheduler and delta lanes) runs on its own time, because the
+scheduler keeps only the newest ln S of each book. Neither pipeline stalls
+inside. A unit that feeds an output FIFO issues work only when it holds a
+credit for the worst case that the work can produce, so backpressure stops new
+work at the issue point and never a stage in the middle.
+
+Units
+-----
+
+==================  =========  ====================================================
+Unit                Latency    Content
+==================  =========  ====================================================
+qlb_ingress         2          skid buffer, 16-beat event FIFO, issue gate with
+                               level credits, per-feed sequence check,
+                               subscription match, per-feed book-command FIFOs
+qlb_order_table     4          two hashed halves of 4-way sets, 32-entry CAM,
+                               forwarding from every operation between read and
+                               write-back, epochs, reset sweep and background walk
+qlb_ladder          3          per-side level and leaf RAMs, summary flops,
+                               read-modify-write with same-level and same-leaf
+                               forwarding, window check
+qlb_best            5          summary and leaf copies, rotated two-level search,
+                               flags, stale flags, level beat FIFO, slot tokens
+qlb_mid_log         6          mid, leading-zero count, 1,024-segment log table
+qlb_sched           6          per-feed command FIFOs, rail states, block window
+                               unions, block scan, dispatch of one even and one
+                               odd strike a cycle, restarts, round robin
+qlb_delta           14         two lanes with the 32 x 18 Baugh-Wooley multiply,
+                               shift, CDF table and interpolation, change filter
+                               and delta FIFO
+qlb_cfg             3 (read)   AXI4-Lite registers, counters, interrupts,
+                               command staging
+==================  =========  ====================================================
+
+Latencies are in cycles from a unit's input to its output. From the event beat
+to the first delta, the path is 40 cycles.
+
+Slots and commands
+------------------
+
+A book command rides in the slot of the event it precedes and only updates
+flops (subscription entry, epoch, window base), so it costs no slot of its
+own. Every slot leaves the book pipeline as a token to the scheduler, with the
+whole stale vector and the new ln S when the mid changed. A sched command waits
+in its feed's FIFO in the scheduler and is applied by the token of its event.
+A block command updates all its strikes in the cycle the token is applied, in
+the scheduler and in both lanes, so the command FIFO drains at one command per
+event whatever the commands are.
+
+Order table
+-----------
+
+Each half is one RAM row per set, read for both candidate sets in the same
+cycle. An operation reads at cycle r, compares at r+1, resolves at r+2 and
+writes at r+3. The compare stage takes the rows of the operations two and three
+ahead, and the resolve stage the row of the operation just ahead, so every
+event sees the newest state of its sets. When no event uses the port, the walk
+reads the next row and rewrites the entries of retired epochs as empty. It
+passes every row within 16,384 cycles, well inside the 32,768 epoch advances
+that a 15-bit epoch takes to come round. CAM entries are cleared in the cycle
+their book's epoch advances, so the walk does not visit the CAM.
+
+Ladder and best tracker
+-----------------------
+
+The ladder owns the occupancy. A level counts only while its leaf bit is set,
+and a leaf word only while its summary bit is set, so a clear is one write of
+the book's summary words. The best tracker keeps its own copy of summary and
+leaf words, written from every ladder update, and searches it with a priority
+encode over the summary rotated by the window base, a leaf read and a second
+encode.
+
+Scheduler and lanes
+-------------------
+
+Strikes sit in blocks of 16. Each block keeps, per bank, the union of its
+strikes' windows rounded outward to 16 bits and the flags of its strikes' rail
+states, so the scan compares ln S against every block of a chain in one cycle
+and reads only blocks that can hold a dirty strike. A dispatch sets a strike's
+rail to none, and only the result of the newest dispatch still in flight sets
+it again. Each lane keeps per strike the add count, an alive flag and an
+emitted flag, and drops a result whose add count is stale.
+
+Not built
+---------
+
+Window slides (the rebuild RAM, the fold pass and quiet entering levels) are
+not built. A slide command is refused with status SLIDE_ARG.

@@ -1,0 +1,25 @@
+# Delta: the stamps of a symbolic strike strictly increase on the beats that
+# enter the output FIFO. Assumes the dispatch order of qlb_sched (see README).
+# The CDF output is cut to a free value tied to the stamp. Bounded, depth 24.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 24
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_delta_stamp.sv --top qlb_delta
+prep -top qlb_delta
+cutpoint w:g_lane*.u_lane.u_cdf.o_call
+opt_clean
+
+[files]
+rtl ../rtl
+qlb_fv_delta_stamp.sv
