@@ -13,14 +13,17 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-ci: lint elab test
+# The top-level run goes last so that its closing line ends the output
+ci:
+	$(MAKE) lint elab unit tb-build
+	$(MAKE) tb-test
 
 # LINT
 lint:
 	$(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module qlb_top
 	$(VERILATOR) --lint-only -Wall -DQLB_SMALL $(VLT) -F $(RTL_F) --top-module qlb_top
-	$(SLANG) -Wextra -F $(RTL_F) --top qlb_top
-	$(SLANG) -Wextra -DQLB_SMALL -F $(RTL_F) --top qlb_top
+	$(SLANG) -Wextra -Werror -F $(RTL_F) --top qlb_top
+	$(SLANG) -Wextra -Werror -DQLB_SMALL -F $(RTL_F) --top qlb_top
 
 # ELABORATION
 elab:

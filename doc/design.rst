@@ -72,9 +72,13 @@ Ladder and best tracker
 The ladder owns the occupancy. A level counts only while its leaf bit is set,
 and a leaf word only while its summary bit is set, so a clear is one write of
 the book's summary words. The best tracker keeps its own copy of summary and
-leaf words, written from every ladder update, and searches it with a priority
-encode over the summary rotated by the window base, a leaf read and a second
-encode.
+leaf words, written from every ladder update. Every update starts its own
+pipelined search: a priority encode over the summary word it carries, rotated
+by the window base, a leaf read and a second encode. The leaf word is written
+in the cycle of its own search's read and forwarded into it, so each search
+sees exactly the occupancy after its update and results land 3 cycles later in
+update order. The beat and token of a slot therefore carry the bests after that
+slot even while the next slot's updates arrive.
 
 Scheduler and lanes
 -------------------

@@ -27,8 +27,10 @@ fix.
        The search started at the removal returned 99 three cycles later and
        overwrote the best of 130.
      - high
-     - One search per side in flight, merged with every add that landed after
-       it started, with leaf writes forwarded into its read.
+     - Every ladder update gets its own pipelined search over the occupancy
+       after that update, with the leaf write forwarded into its read. Results
+       land in update order, so an older search can never overwrite a later
+       add.
      - dr2_best_search, corners
    * - A clear-book reached the best tracker's summary three cycles after an
        add at the same level entered the ladder, which then read the stale

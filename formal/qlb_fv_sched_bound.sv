@@ -4,7 +4,7 @@
 module qlb_fv_sched_bound
   import qlb_pkg::*;
 #(
-    parameter int BOUND = 16,  // cycles from refresh start to dispatch
+    parameter int BOUND = 8,  // cycles from refresh start to dispatch
     parameter int CHECK_STRIKE = 0  // simulation only, formal picks any
 ) (
     input logic                                   i_clk,

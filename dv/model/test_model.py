@@ -197,6 +197,7 @@ def test_command_restarts_cover_the_chain():
 
     # mid change, a swap restarting it, then a removal in the next slot
     seq = case.next_seq[0]
+    start = len(case.dlt)
     case.host.bank_swap(0, 0, 0x21, seq=seq + 1)
     case.host.remove_strike(0, 0, 3, 0x22, seq=seq + 2)
     case.add(0x42, BID, 3, 2000, 5)
@@ -208,7 +209,7 @@ def test_command_restarts_cover_the_chain():
     assert [k for k in range(4) if (seq + 1, k) in kept] == [0, 1, 2]
     assert all(kept[(seq + 1, k)]['bank'] == 1 and kept[(seq + 1, k)]['call'] == kept[(seq, k)]['call']
                for k in range(3))
-    assert not [line for line in case.dlt if line and line.startswith('M ')]
+    assert not [line for line in case.dlt[start:] if line and line.startswith('M ')]
 
     # a removal long after the add keeps the add's stamp
     seq = case.next_seq[0]

@@ -14,7 +14,7 @@ module qlb_mid_log
   localparam int SEG_W = 10;
   localparam int EXP_W = 6;  // leading-one position, 0 to 32
   localparam int PRODUCT_W = SLOPE_W + FRAC_W;
-  localparam logic [LN_W-1:0] LN2_Q26 = LN_W'(46516320);  // L[1024] of the table
+  localparam logic [LN_W-1:0] LN2_Q26 = 46516320;  // L[1024] of the table
 
   typedef logic [MID_W-1:0] mid_t;
 
