@@ -20,8 +20,8 @@ ci:
 
 # LINT
 lint:
-	$(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module qlb_top
-	$(VERILATOR) --lint-only -Wall -DQLB_SMALL $(VLT) -F $(RTL_F) --top-module qlb_top
+	$(VERILATOR) --lint-only --quiet -Wall $(VLT) -F $(RTL_F) --top-module qlb_top
+	$(VERILATOR) --lint-only --quiet -Wall -DQLB_SMALL $(VLT) -F $(RTL_F) --top-module qlb_top
 	$(SLANG) -Wextra -Werror -F $(RTL_F) --top qlb_top
 	$(SLANG) -Wextra -Werror -DQLB_SMALL -F $(RTL_F) --top qlb_top
 

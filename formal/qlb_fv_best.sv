@@ -4,24 +4,24 @@
 module qlb_fv_best
   import qlb_pkg::*;
 #(
-    parameter int CHECK_BOOK = 0,  // simulation only, formal picks any
-    parameter int CHECK_SIDE = 0,
+    parameter int CHECK_BOOK  = 0,  // simulation only, formal picks any
+    parameter int CHECK_SIDE  = 0,
     parameter int CHECK_BLOCK = 0
 ) (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input occ_upd_t                 i_occ,
-    input logic     [SUMMARY_W-1:0] i_base_leaf,
-    input logic     [LEAF_BITS-1:0] i_read_leaf,   // leaf word the search encodes
+    input logic i_clk,
+    input logic i_rst_n,
+    input occ_upd_t i_occ,
+    input logic [SUMMARY_W-1:0] i_base_leaf,
+    input logic [LEAF_BITS-1:0] i_read_leaf,  // leaf word the search encodes
 `ifdef FORMAL
-    input logic     [LEAF_BITS-1:0] i_bid_mem     [NUM_BOOKS*SUMMARY_BITS],
-    input logic     [LEAF_BITS-1:0] i_ask_mem     [NUM_BOOKS*SUMMARY_BITS],
+    input logic [LEAF_BITS-1:0] i_bid_mem[NUM_BOOKS*SUMMARY_BITS],
+    input logic [LEAF_BITS-1:0] i_ask_mem[NUM_BOOKS*SUMMARY_BITS],
 `endif
-    input logic                     i_valid,
-    input book_t                    i_book,
-    input side_e                    i_side,
-    input logic                     i_found,
-    input tick_t                    i_offset
+    input logic i_valid,
+    input book_t i_book,
+    input side_e i_side,
+    input logic i_found,
+    input tick_t i_offset
 );
 
   typedef logic [SUMMARY_BITS-1:0] summary_t;
@@ -238,8 +238,7 @@ module qlb_fv_best
   a_summary_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !shadow_summary_r[check_block] || (leaf_written_r && (shadow_leaf_r != '0)));
-`endif
-  m_summary :
+`endif  m_summary :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_summary);
 
   a_result :
@@ -251,8 +250,7 @@ module qlb_fv_best
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !leaf_checked || (after_written_r[1] && (i_read_leaf == after_leaf_r[1])));
   a_leaf_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !leaf_checked || leaf_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !leaf_checked || leaf_any);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

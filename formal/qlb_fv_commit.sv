@@ -10,11 +10,11 @@ module qlb_fv_commit
     input logic                  i_rst_n,
     input logic                  i_ev_tvalid,
     input logic                  i_ev_tready,
-    input logic [ EV_DATA_W-1:0] i_ev_tdata,
-    input logic [ EV_USER_W-1:0] i_ev_tuser,
-    input logic [           1:0] i_ev_tid,
+    input logic  [EV_DATA_W-1:0] i_ev_tdata,
+    input logic  [EV_USER_W-1:0] i_ev_tuser,
+    input logic  [          1:0] i_ev_tid,
     input logic                  i_init_done,
-    input logic [           1:0] i_lvl_credit,
+    input logic  [          1:0] i_lvl_credit,
     input slot_t                 i_slot
 );
 
@@ -150,8 +150,7 @@ module qlb_fv_commit
   assume property (@(posedge i_clk) started_r || !i_rst_n);
   m_reset_once :
   assume property (@(posedge i_clk) !started_r || i_rst_n);
-`endif
-  m_hold :
+`endif  m_hold :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_hold);
   m_init :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_init);

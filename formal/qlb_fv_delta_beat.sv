@@ -31,9 +31,9 @@ module qlb_fv_delta_beat
     strike_t [NUM_LANES-1:0] lane_strike;
   } expect_t;
 
-  expect_t                 in_expect;
-  expect_t [LATENCY-1:0]   expect_r;
-  expect_t                 out_expect;
+  expect_t               in_expect;
+  expect_t [LATENCY-1:0] expect_r;
+  expect_t               out_expect;
 
   always_comb begin
     in_expect       = '0;
@@ -107,8 +107,7 @@ module qlb_fv_delta_beat
 
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
-`endif
-  m_parity :
+`endif  m_parity :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_parity);
 
   a_meta_dispatch :

@@ -6,19 +6,19 @@ module qlb_fv_delta_stamp
 #(
     parameter int CHECK_STRIKE = 0  // simulation only, formal picks any
 ) (
-    input logic                                     i_clk,
-    input logic                                     i_rst_n,
-    input dispatch_t                                i_dispatch,
-    input strike_evt_t                              i_strike_evt,
-    input logic                                     i_result_stage,  // lane results at the filter output
-    input seq_t                                     i_result_stamp,
-    input logic                                     i_result_valid[NUM_LANES],
-    input lane_result_t [       NUM_LANES-1:0]      i_result,
-    input delta_t                                   i_result_call [NUM_LANES],
-    input logic                                     i_dlt_tvalid,
-    input logic                                     i_dlt_tready,
-    input logic         [      DLT_DATA_W-1:0]      i_dlt_tdata,
-    input logic         [      DLT_USER_W-1:0]      i_dlt_tuser
+    input logic i_clk,
+    input logic i_rst_n,
+    input dispatch_t i_dispatch,
+    input strike_evt_t i_strike_evt,
+    input logic i_result_stage,  // lane results at the filter output
+    input seq_t i_result_stamp,
+    input logic i_result_valid[NUM_LANES],
+    input lane_result_t [NUM_LANES-1:0] i_result,
+    input delta_t i_result_call[NUM_LANES],
+    input logic i_dlt_tvalid,
+    input logic i_dlt_tready,
+    input logic [DLT_DATA_W-1:0] i_dlt_tdata,
+    input logic [DLT_USER_W-1:0] i_dlt_tuser
 );
 
   // CHECKED STRIKE
@@ -212,8 +212,7 @@ module qlb_fv_delta_stamp
   assume property (@(posedge i_clk) started_r || !i_rst_n);
   m_reset_once :
   assume property (@(posedge i_clk) !started_r || i_rst_n);
-`endif
-  m_order :
+`endif  m_order :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_order);
   m_live :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_live);

@@ -63,14 +63,14 @@ module qlb_fv_level
 
   // SHADOW LEVEL
   // Sums wrap at the width of the level fields, as the RAM does
-  logic [PRICE_W:0] offset;
-  logic             hit;
-  qsum_t            qty_step;
-  count_t           count_step;
-  qsum_t            qty_r;
-  qsum_t            qty_nxt;
-  count_t           count_r;
-  count_t           count_nxt;
+  logic   [PRICE_W:0] offset;
+  logic               hit;
+  qsum_t              qty_step;
+  count_t             count_step;
+  qsum_t              qty_r;
+  qsum_t              qty_nxt;
+  count_t             count_r;
+  count_t             count_nxt;
 
   assign offset = {1'b0, i_lop.price} - {1'b0, base_nxt};
   assign hit = i_lop.valid && (i_lop.book == check_book) && (i_lop.side == check_side)
@@ -173,8 +173,7 @@ module qlb_fv_level
 
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
-`endif
-  m_spacing :
+`endif  m_spacing :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_spacing);
   m_op_slot :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_op_slot);

@@ -82,8 +82,7 @@ module qlb_fv_ot_commit
 
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
-`endif
-  m_slot :
+`endif  m_slot :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_slot);
 
   a_commit_once :

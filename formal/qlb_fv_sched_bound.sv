@@ -7,26 +7,26 @@ module qlb_fv_sched_bound
     parameter int BOUND = 8,  // cycles from refresh start to dispatch
     parameter int CHECK_STRIKE = 0  // simulation only, formal picks any
 ) (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input mid_token_t                             i_token,
-    input logic                                   i_scmd_valid,
-    input prm_wr_t                                i_prm_wr,
-    input logic         [        NUM_FEEDS-1:0]   i_scmd_empty,
-    input book_vec_t                              i_restart,
-    input book_vec_t                              i_force,
-    input logic         [       NUM_BLOCKS-1:0]   i_owner_valid,
-    input book_t        [       NUM_BLOCKS-1:0]   i_owner,
-    input book_vec_t                              i_ready,
-    input ln_t          [        NUM_BOOKS-1:0]   i_ln_s,
-    input book_vec_t                              i_bank,
-    input logic         [      NUM_STRIKES-1:0]   i_strike_valid,
-    input rail_e        [      NUM_STRIKES-1:0]   i_rail,
-    input logic                                   i_win_wr,
-    input dispatch_t                              i_dispatch,
-    input dispatch_t                              i_dispatch_out,
-    input logic         [                  1:0]   i_dlt_credit,
-    input lane_result_t [        NUM_LANES-1:0]   i_result
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input mid_token_t                     i_token,
+    input logic                           i_scmd_valid,
+    input prm_wr_t                        i_prm_wr,
+    input logic         [  NUM_FEEDS-1:0] i_scmd_empty,
+    input book_vec_t                      i_restart,
+    input book_vec_t                      i_force,
+    input logic         [ NUM_BLOCKS-1:0] i_owner_valid,
+    input book_t        [ NUM_BLOCKS-1:0] i_owner,
+    input book_vec_t                      i_ready,
+    input ln_t          [  NUM_BOOKS-1:0] i_ln_s,
+    input book_vec_t                      i_bank,
+    input logic         [NUM_STRIKES-1:0] i_strike_valid,
+    input rail_e        [NUM_STRIKES-1:0] i_rail,
+    input logic                           i_win_wr,
+    input dispatch_t                      i_dispatch,
+    input dispatch_t                      i_dispatch_out,
+    input logic         [            1:0] i_dlt_credit,
+    input lane_result_t [  NUM_LANES-1:0] i_result
 );
 
   localparam int TIMER_W = $clog2(BOUND + 2);
@@ -75,7 +75,7 @@ module qlb_fv_sched_bound
   logic        in_window;
   logic        dirty;
 
-  assign win  = win_r[i_bank[check_book]];
+  assign win = win_r[i_bank[check_book]];
   assign ln_s = i_ln_s[check_book];
   assign in_window = (ln_s >= win.lo) && (ln_s <= win.hi);
   assign dirty = owned && (in_window || (i_rail[check_strike] == RAIL_NONE)
@@ -86,15 +86,15 @@ module qlb_fv_sched_bound
   // A refresh starts the cycle after the restart, when the new ln S and bank
   // are in place. The start is only checked with no sched command waiting
   // and the window of the active bank known.
-  logic                 restart_r;
-  logic                 force_r;
-  logic                 start;
-  logic                 dispatched;
-  logic                 pending_r;
-  logic                 forced_r;
-  logic                 pending_nxt;
-  logic                 forced_nxt;
-  logic   [TIMER_W-1:0] timer_r;
+  logic               restart_r;
+  logic               force_r;
+  logic               start;
+  logic               dispatched;
+  logic               pending_r;
+  logic               forced_r;
+  logic               pending_nxt;
+  logic               forced_nxt;
+  logic [TIMER_W-1:0] timer_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -192,8 +192,7 @@ module qlb_fv_sched_bound
   assume property (@(posedge i_clk) started_r || !i_rst_n);
   m_reset_once :
   assume property (@(posedge i_clk) !started_r || i_rst_n);
-`endif
-  m_token :
+`endif  m_token :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_token);
   m_quiet :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_quiet);
@@ -203,9 +202,10 @@ module qlb_fv_sched_bound
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_result);
 
   a_dispatch_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !pending_r || (32'(timer_r) < BOUND));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pending_r || (32'(timer_r) < BOUND));
 
+  c_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && (32'(timer_r) == BOUND - 2));
   c_dispatch :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && dispatched);
 

@@ -38,6 +38,7 @@ class Case:
 
     def line(self, text):
         self.stim.append(text)
+        # Only a removal in the very next slot is sure to catch a result in flight.
         if text[0] in 'IQWRZ':
             self.last_refresh = {}
 
@@ -183,8 +184,9 @@ class Case:
                 self.chained.add(strike)
 
     def restart(self, book, record):
-        # A first result still waiting when a later stamp restarts the refresh leaves with that
-        # stamp's value, so it must not repeat the call shown before the strike was added.
+        # A first result that is still waiting when a later stamp restarts the refresh leaves
+        # with the later value. Where that value repeats the call shown before the add, the
+        # later stamp must be exact.
         chain = self.model.books[book].chain
         waiting = {k: shown for k, shown in self.waiting.get(book, {}).items()
                    if k in chain and k not in record['forced']}

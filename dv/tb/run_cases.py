@@ -36,6 +36,38 @@ def run_case(binary, cases, logs, name, plusargs, timeout):
     return passed, first, log
 
 
+def print_figures(names, logs):
+    worst = {}
+    chains = {}
+    for name in names:
+        log = logs / f"{name}.log"
+        if not log.exists():
+            continue
+        for line in log.read_text(errors="replace").splitlines():
+            fields = line.split()
+            if len(fields) < 3 or fields[0] != "figure":
+                continue
+            kind = fields[1]
+            values = dict(field.split("=", 1) for field in fields[2:] if "=" in field)
+            key = "cycles" if kind in ("first_delta", "chain") else "error"
+            if kind not in ("first_delta", "chain", "max_delta_error") or key not in values:
+                continue
+            try:
+                value = float(values[key])
+            except ValueError:
+                continue
+            if kind not in worst or value > worst[kind][0]:
+                worst[kind] = (value, name)
+            if kind == "chain":
+                chains[name] = max(value, chains.get(name, 0.0))
+    for kind, (value, name) in sorted(worst.items()):
+        if kind != "chain":
+            shown = f"{value:.3e}" if kind == "max_delta_error" else f"{value:.0f} cycles"
+            print(f"worst {kind} {shown} ({name})")
+    for name in sorted(chains):
+        print(f"worst chain {chains[name]:.0f} cycles ({name})")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run every top-level case.")
     parser.add_argument("--binary", type=pathlib.Path, required=True)
@@ -72,6 +104,7 @@ def main():
                 failed += 1
                 print(f"fail   {name}  {first}  ({log})")
 
+    print_figures(names, args.logs)
     if known_failed:
         print(f"{known_failed} known issues failed as listed, not counted as failures")
     print(f"{passed} passed, {failed} failed")

@@ -22,10 +22,12 @@ $(BUILD)/ln_vectors.txt: gen_ln_vectors.py
 	python3 gen_ln_vectors.py --seed $(SEED) --out $@
 
 $(BUILD)/best_%/tb: $(BEST_RTL) tb_best.sv
+	mkdir -p $(BUILD)/best_$*
 	$(VERILATOR_SIM) $(define_$*) -Mdir $(BUILD)/best_$* --top-module tb_best -o tb \
 	  $(BEST_RTL) tb_best.sv
 
 $(BUILD)/mid_%/tb: $(MID_RTL) tb_mid_log.sv
+	mkdir -p $(BUILD)/mid_$*
 	$(VERILATOR_SIM) $(define_$*) -Mdir $(BUILD)/mid_$* --top-module tb_mid_log -o tb \
 	  $(MID_RTL) tb_mid_log.sv
 

@@ -1,0 +1,40 @@
+# COVERAGE
+COV_DIR       := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+COV_ROOT      := $(abspath $(COV_DIR)/..)
+COV_BUILD     := $(COV_ROOT)/build/cov
+COV_BIN       := $(COV_BUILD)/obj/Vqlb_tb
+COV_CASES     ?= $(COV_ROOT)/dv/tests/cases
+COV_KNOWN     ?= $(COV_ROOT)/dv/tests/known_issues.txt
+COV_EXCLUDE   ?= $(COV_ROOT)/dv/cov/exclusions.txt
+COV_TARGET    ?= 90
+COV_SEED      ?= 1
+COV_JOBS      ?= 4
+COV_VERILATOR ?= $(or $(VERILATOR),verilator)
+COV_PYTHON    ?= $(or $(PYTHON),python3)
+
+COV_SOURCES   := $(wildcard $(COV_ROOT)/dv/tb/*.sv) $(COV_ROOT)/dv/tb/qlb_tb.f \
+                 $(COV_ROOT)/dv/tb/qlb_tb.vlt $(wildcard $(COV_ROOT)/rtl/*/*.sv) \
+                 $(COV_ROOT)/rtl/qlb.f
+
+# Same build as tb-build, with line and branch points and toggle left off.
+COV_FLAGS     := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+                 --timescale 1ns/1ps --top-module qlb_tb --build-jobs $(COV_JOBS) \
+                 --coverage-line -Mdir $(COV_BUILD)/obj -o Vqlb_tb
+
+# Each case writes its own data file through the plusarg, and the runner expands {case}.
+COV_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
+
+.PHONY: coverage cov-build
+
+cov-build: $(COV_BIN)
+
+$(COV_BIN): $(COV_SOURCES)
+	mkdir -p $(COV_BUILD)
+	$(COV_VERILATOR) $(COV_FLAGS) $(COV_ROOT)/dv/tb/qlb_tb.vlt -F $(COV_ROOT)/rtl/qlb.f \
+	  -F $(COV_ROOT)/dv/tb/qlb_tb.f > $(COV_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(COV_BUILD)/build.log; exit 1; }
+
+coverage: $(COV_BIN)
+	$(COV_PYTHON) $(COV_ROOT)/dv/cov/report.py --binary $(COV_BIN) --cases $(COV_CASES) \
+	  --known $(COV_KNOWN) --exclude $(COV_EXCLUDE) --rtl $(COV_ROOT)/rtl \
+	  --build $(COV_BUILD) --jobs $(COV_JOBS) --target $(COV_TARGET) -- $(COV_RUN_ARGS)
