@@ -62,6 +62,7 @@ unit-delta:
 	@$(call UNIT_RUN,delta,dv/unit/delta/run.sh $(abspath $(BUILD))/unit/delta)
 
 include dv/tb/tb.mk
+include cov/coverage.mk
 
 # MODEL
 cases:

@@ -21,7 +21,7 @@ COV_FLAGS     := --binary --timing --assert -Wall --x-assign unique --x-initial 
                  --timescale 1ns/1ps --top-module qlb_tb --build-jobs $(COV_JOBS) \
                  --coverage-line -Mdir $(COV_BUILD)/obj -o Vqlb_tb
 
-# Each case writes its own data file through the plusarg, and the runner expands {case}.
+# report.py adds +verilator+coverage+file+ so that each case writes its own data file.
 COV_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
 
 .PHONY: coverage cov-build

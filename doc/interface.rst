@@ -95,7 +95,8 @@ execute     3     reduce a live order by the quantity, removing it at zero
 clear-book  4     remove every order of the book and clear its stale flag
 ==========  ====  ===============================================================
 
-Codes 5 to 7 are counted as BAD_TYPE on the feed and dropped. The fields that
+Codes 5 to 7 pass the sequence check, are counted as BAD_TYPE on the feed and
+are dropped before the subscription match, so they never count as UNSUB. The fields that
 an event type does not use are ignored. The side of a modify, delete or
 execute is taken from the live order, not from the beat.
 
@@ -405,6 +406,16 @@ stale clear    3     clear the book's stale flag                            book
 A refused book command is counted (CMD_REJ) on its book and reported with its
 status in its command record.
 
+=========  ======  ==============================================================
+Status     Code    Meaning
+=========  ======  ==============================================================
+OK         0       applied
+BOUND      1       add instrument: book bound, or (feed, instrument) bound elsewhere
+UNBOUND    2       book not bound to the command's feed
+SLIDE_ARG  5       slide refused
+OWNER      6       strike block owned by another book
+=========  ======  ==============================================================
+
 Sched commands wait in an 8-entry FIFO per feed and are applied by the slot
 token of the first accepted event of their feed whose sequence is at least the
 command's (the next accepted event, if immediate). One sched command is applied
@@ -445,7 +456,8 @@ Registers
 ---------
 
 All registers are 32 bits. Reads of unmapped addresses return 0 and writes to
-them are ignored, both with OKAY. Reserved bits read as 0. The block takes one
+them are ignored, both with OKAY. Byte lanes whose write strobe is low are
+ignored, on write-only registers too. Reserved bits read as 0. The block takes one
 write and one read at a time, and the write address and data may arrive in
 either order.
 

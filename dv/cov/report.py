@@ -10,12 +10,29 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "tb"))
 import run_cases  # noqa: E402
 
 KINDS = ("line", "branch")
+REGION = "ifndef-SYNTHESIS"
+
+
+def synthesis_off(path):
+    # Line ranges of `ifndef SYNTHESIS blocks, nested conditionals counted.
+    ranges, stack = [], []
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        word = text.strip().split(None, 1)
+        word = word[0] if word else ""
+        if word in ("`ifdef", "`ifndef"):
+            stack.append(number if text.split()[1:2] == ["SYNTHESIS"] and word == "`ifndef"
+                         else None)
+        elif word == "`endif" and stack:
+            start = stack.pop()
+            if start:
+                ranges.append((start, number))
+    return ranges
 
 
 def read_exclusions(path):
-    rules = []
     if not path.exists():
-        return rules
+        raise SystemExit(f"{path} not found, coverage FAILED")
+    rules = []
     for number, text in enumerate(path.read_text().splitlines(), 1):
         text = text.strip()
         if not text or text.startswith("#"):
@@ -24,12 +41,15 @@ def read_exclusions(path):
         if len(fields) < 4:
             raise SystemExit(f"{path}:{number}: expected 'file lines kind reason'")
         pattern, lines, kind, reason = fields
-        first, _, last = lines.partition("-")
         if kind not in (*KINDS, "*"):
             raise SystemExit(f"{path}:{number}: kind must be line, branch or *")
-        rules.append({"where": f"{path.name}:{number}", "pattern": pattern,
-                      "first": int(first), "last": int(last or first), "kind": kind,
-                      "reason": reason, "used": 0})
+        if lines == REGION:
+            span = None
+        else:
+            first, _, last = lines.partition("-")
+            span = (int(first), int(last or first))
+        rules.append({"where": f"{path.name}:{number}", "pattern": pattern, "span": span,
+                      "kind": kind, "reason": reason, "used": 0})
     return rules
 
 
@@ -46,7 +66,18 @@ def read_points(path):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
+
+
+def cell(hits, points):
+    if not points:
+        return "-"
+    return f"{hits:>5}/{points:<5} {percent(hits, points):5.1f}%"
+
+
+def inside(rule, line, regions):
+    spans = [rule["span"]] if rule["span"] else regions
+    return any(first <= line <= last for first, last in spans)
 
 
 def main():
@@ -63,6 +94,7 @@ def main():
     parser.add_argument("plusargs", nargs="*")
     args = parser.parse_args()
 
+    rules = read_exclusions(args.exclude)
     rtl = args.rtl.resolve()
     root = rtl.parent
     data = args.build / "data"
@@ -110,8 +142,8 @@ def main():
                     str(merged)], capture_output=True, text=True)
 
     # COUNT RTL POINTS
-    rules = read_exclusions(args.exclude)
     files = {}
+    regions = {}
     excluded = 0
     missed = []
     for keys, count in read_points(merged):
@@ -121,10 +153,11 @@ def main():
             continue
         name = str(source.relative_to(root))
         line = int(keys.get("l", 0))
+        if source not in regions:
+            regions[source] = synthesis_off(source)
         rule = next((rule for rule in rules
-                     if fnmatch.fnmatch(name, rule["pattern"])
-                     and rule["first"] <= line <= rule["last"]
-                     and rule["kind"] in (kind, "*")), None)
+                     if fnmatch.fnmatch(name, rule["pattern"]) and rule["kind"] in (kind, "*")
+                     and inside(rule, line, regions[source])), None)
         if rule:
             rule["used"] += 1
             excluded += 1
@@ -133,11 +166,11 @@ def main():
         entry[kind][0] += 1
         entry[kind][1] += count > 0
         if not count:
-            missed.append((name, line, kind, keys.get("o", "")))
+            missed.append((name, line, kind, keys.get("o", ""), keys.get("h", "")))
 
     # REPORT
     print()
-    print(f"{'RTL file':36} {'lines':>15} {'branches':>15}")
+    print(f"{'RTL file':36} {'lines':>19} {'branches':>19}")
     total = {k: [0, 0] for k in KINDS}
     for name in sorted(files):
         cells = []
@@ -145,18 +178,17 @@ def main():
             points, hits = files[name][kind]
             total[kind][0] += points
             total[kind][1] += hits
-            cells.append(f"{hits:>5}/{points:<5} {percent(hits, points):5.1f}%")
-        print(f"{name:36} {cells[0]:>15} {cells[1]:>15}")
-    cells = [f"{hits:>5}/{points:<5} {percent(hits, points):5.1f}%"
-             for points, hits in (total[k] for k in KINDS)]
-    print(f"{'total':36} {cells[0]:>15} {cells[1]:>15}")
+            cells.append(cell(hits, points))
+        print(f"{name:36} {cells[0]:>19} {cells[1]:>19}")
+    cells = [cell(hits, points) for points, hits in (total[k] for k in KINDS)]
+    print(f"{'total':36} {cells[0]:>19} {cells[1]:>19}")
     points = sum(total[k][0] for k in KINDS)
     hits = sum(total[k][1] for k in KINDS)
     print(f"{points} points, {hits} hit, {excluded} excluded by {args.exclude.name}")
 
     with (args.build / "uncovered.txt").open("w") as out:
-        for name, line, kind, comment in sorted(missed):
-            out.write(f"{name}:{line} {kind} {comment}\n")
+        for name, line, kind, comment, scope in sorted(missed):
+            out.write(f"{name}:{line} {kind} {comment} {scope}\n")
     print(f"uncovered points in {args.build / 'uncovered.txt'}, annotated sources in {annotated}")
 
     # VERDICT
@@ -166,11 +198,14 @@ def main():
             print(f"exclusion {rule['where']} matches no point, coverage FAILED")
             status = 1
     if failed:
-        print(f"{len(failed)} cases failed and are not merged, coverage FAILED")
+        print(f"{len(failed)} failing cases are not merged, coverage FAILED")
         status = 1
     for kind in KINDS:
         figure = percent(total[kind][1], total[kind][0])
-        if figure < args.target:
+        if not total[kind][0]:
+            print(f"no {kind} points found under {rtl}, coverage FAILED")
+            status = 1
+        elif figure < args.target:
             print(f"{kind} coverage {figure:.1f}% is below {args.target:g}%, coverage FAILED")
             status = 1
         else:
