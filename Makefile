@@ -9,7 +9,7 @@ YOSYS      ?= yosys
 PYTHON     ?= python3
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test unit cases capacity clean
+.PHONY: all ci lint elab elab-full test unit cases capacity clean
 
 all: lint elab test
 
@@ -26,10 +26,15 @@ lint:
 	$(SLANG) -Wextra -Werror -DQLB_SMALL -F $(RTL_F) --top qlb_top
 
 # ELABORATION
+# The full-size design takes Yosys over 25 minutes, so CI elaborates the small
+# build and elab-full is run by hand.
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/full.log -p "script syn/elab.ys"
 	$(YOSYS) -q -l $(BUILD)/elab/small.log -p "read_slang -DQLB_SMALL -DSYNTHESIS -F $(RTL_F) --top qlb_top; script syn/elab_checks.ys"
+
+elab-full:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/full.log -p "script syn/elab.ys"
 
 # TESTS
 UNITS := ingress_cfg order_table ladder best sched delta
@@ -63,6 +68,8 @@ unit-delta:
 
 include dv/tb/tb.mk
 include cov/coverage.mk
+include formal/formal.mk
+include syn/syn.mk
 
 # MODEL
 cases:

@@ -439,6 +439,9 @@ remove block   4     remove every strike of the block and free the block    neve
 =============  ====  =====================================================  =================
 
 A strike that is added while already in a chain is removed and added again.
+A sched command must name the feed its book is bound to, because its stamp
+comes from that feed's sequence. A command naming another feed can give the
+book's deltas a stamp that does not increase.
 A refused sched command is counted (CMD_REJ) on its book.
 
 Parameter writes

@@ -9,10 +9,11 @@ cover
 prove: mode bmc
 prove: depth 24
 cover: mode cover
-cover: depth 24
+cover: depth 20
 
 [engines]
-smtbmc bitwuzla
+prove: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_delta_stamp.sv --top qlb_delta

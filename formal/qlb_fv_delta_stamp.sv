@@ -81,7 +81,8 @@ module qlb_fv_delta_stamp
   logic    added_r;  // strike added since its last dispatch
   logic    event_hit;
   logic    alive_r;
-  addcnt_t addcnt_r;
+  addcnt_t addcnt_r;  // add count of the newest add or removal
+  addcnt_t event_addcnt;
   addcnt_t dispatch_addcnt;
 
   always_comb begin
@@ -102,15 +103,18 @@ module qlb_fv_delta_stamp
       && (i_strike_evt.block == check_strike[STRIKE_W-1:BSTRIKE_W])
       && i_strike_evt.mask[check_strike[BSTRIKE_W-1:0]];
   assign added = event_hit && i_strike_evt.alive;
+  assign event_addcnt = i_strike_evt.addcnt[check_strike[BSTRIKE_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dispatched_r <= 1'b0;
       added_r      <= 1'b0;
       alive_r      <= 1'b0;
+      addcnt_r     <= '0;
     end else begin
       if (event_hit) begin
-        alive_r <= i_strike_evt.alive;
+        alive_r  <= i_strike_evt.alive;
+        addcnt_r <= event_addcnt;
       end
       if (dispatch_hit) begin
         dispatched_r <= 1'b1;
@@ -126,9 +130,6 @@ module qlb_fv_delta_stamp
   always_ff @(posedge i_clk) begin
     if (dispatch_hit) begin
       dispatch_stamp_r <= i_dispatch.stamp;
-    end
-    if (added) begin
-      addcnt_r <= i_strike_evt.addcnt[check_strike[BSTRIKE_W-1:0]];
     end
   end
 
@@ -174,8 +175,9 @@ module qlb_fv_delta_stamp
   // so the first dispatch after it has a higher stamp, and only that dispatch
   // forces its result out. A strike is dispatched only while it is in a
   // chain, with the add count of its newest add, which reaches the lanes
-  // ahead of the dispatch.
+  // ahead of the dispatch. Every add and removal steps the add count by one.
   logic env_live;
+  logic env_event;
   logic env_order;
   logic env_force;
   logic env_parity;
@@ -183,6 +185,7 @@ module qlb_fv_delta_stamp
 
   assign env_order = !(dispatch_hit && dispatched_r) || ((i_dispatch.stamp >= dispatch_stamp_r)
       && (!(added_r || added) || (i_dispatch.stamp > dispatch_stamp_r)));
+  assign env_event = !event_hit || (event_addcnt == addcnt_r + 1'b1);
   assign env_live = !dispatch_hit || (alive_r && (dispatch_addcnt == addcnt_r));
   assign env_force = !(dispatch_hit && dispatch_force) || added_r || added;
   assign env_same_call = !(result_hit && computed_r && (i_result_stamp == computed_stamp_r))
@@ -214,6 +217,8 @@ module qlb_fv_delta_stamp
   assume property (@(posedge i_clk) !started_r || i_rst_n);
 `endif  m_order :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_order);
+  m_event :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_event);
   m_live :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_live);
   m_force :

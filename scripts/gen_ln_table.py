@@ -14,16 +14,15 @@ def end_points():
     return [round(math.log1p(k / SEGMENTS) * (1 << FRACTION)) for k in range(SEGMENTS + 1)]
 
 
-def rom(lines, name, addr_w, entries):
-    lines.append("  always_ff @(posedge i_clk) begin")
-    lines.append("    if (i_rd_en) begin")
-    lines.append(f"      case (i_{name}_addr)")
-    for index, value in enumerate(entries):
-        lines.append(f"        {addr_w}'d{index}: o_{name} <= {ENTRY_W}'d{value};")
-    lines.append(f"        default: o_{name} <= '0;")
-    lines.append("      endcase")
-    lines.append("    end")
-    lines.append("  end")
+def table(lines, name, depth, entries):
+    pad = depth - len(entries)
+    lines.append(f"  localparam logic [{depth - 1}:0][ENTRY_W-1:0] {name} = {{")
+    if pad > 0:
+        lines.append(f"      {{{pad}{{{ENTRY_W}'d0}}}},")
+    for value in reversed(entries[1:]):
+        lines.append(f"      {ENTRY_W}'d{value},")
+    lines.append(f"      {ENTRY_W}'d{entries[0]}")
+    lines.append("  };")
 
 
 def main():
@@ -50,11 +49,22 @@ def main():
         "    output logic [ENTRY_W-1:0] o_odd",
         ");",
         "",
-        "  // EVEN END POINTS",
+        "  // END POINTS",
+        "  // Entries run from the last address down to address 0. Even addresses past",
+        "  // 512 read 0. A packed constant becomes logic in synthesis and never a ROM.",
     ]
-    rom(lines, "even", 10, even)
-    lines += ["", "  // ODD END POINTS"]
-    rom(lines, "odd", 9, odd)
+    table(lines, "EVEN", 1024, even)
+    lines.append("")
+    table(lines, "ODD", 512, odd)
+    lines += [
+        "",
+        "  always_ff @(posedge i_clk) begin",
+        "    if (i_rd_en) begin",
+        "      o_even <= EVEN[i_even_addr];",
+        "      o_odd  <= ODD[i_odd_addr];",
+        "    end",
+        "  end",
+    ]
     lines += ["", "endmodule", ""]
     args.out.write_text("\n".join(lines))
 

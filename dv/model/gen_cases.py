@@ -1331,9 +1331,104 @@ def case_registers():
     case.read(IRQ_STATUS)
     return case
 
+
+def case_mid_sweep():
+    case = Case('mid_sweep')
+    a = 0xE00
+    feed = 0
+    bind(case, [(feed, 0, a, 0)])
+    case.add(a, BID, 1, 0, 10)
+    case.add(a, ASK, 2, 1, 10)
+    case.quiet()
+    sources = {0: (1500.0, 3.0, 1.0, 0.01), 1: (1450.0, 0.4, 1.0, 0.02),
+               2: (1800.0, 1.0, 0.5, 0.0), 3: (1100.0, 0.25, 1.0, 0.01)}
+    chain(case, feed, 0, sources, unsub_filler(case, feed))
+    case.idle(SETTLE)
+    book = case.model.books[0]
+    sides = {BID: 1, ASK: 2}
+    seen = set()
+
+    def place(side, price, **kw):
+        old = book.mid
+        case.modify(a, sides[side], price, 10, **kw)
+        assert book.computing() and book.mid != old, f'{case.name}: move to {price} keeps the mid'
+        seen.add(book.mid)
+
+    def move(mid, side, **kw):
+        """Moves one side so that the mid becomes mid, or both through a balanced book."""
+        bid, ask = book.best(BID), book.best(ASK)
+        for first in (side, side ^ 1):
+            price = mid - ask if first == BID else mid - bid
+            ordered = price <= ask if first == BID else price >= bid
+            if book.in_window(price) and ordered:
+                place(first, price, **kw)
+                return
+        if mid < bid + ask:
+            place(BID, mid // 2, **kw)
+            place(ASK, mid - mid // 2, **kw)
+        else:
+            place(ASK, mid - mid // 2, **kw)
+            place(BID, mid // 2, **kw)
+
+    case.note('small mids, every exponent up to 12')
+    targets = list(range(2, 20)) + [m for e in range(5, 13) for m in (2**e - 1, 2**e, 2**e + 1, 3 * 2**(e - 1))]
+    targets += [8190, 8189, 4095, 1023, 3, 2, 1]
+    for n, mid in enumerate(targets):
+        if mid != book.mid:
+            move(mid, n & 1)
+            case.idle(SETTLE)
+
+    case.note('every ln S segment, one step at a time')
+    place(ASK, 513)
+    place(BID, 511)
+    case.idle(SETTLE)
+    for mid in range(1025, 2048):
+        move(mid, ASK if mid % 2 == 0 else BID)
+        case.idle(SETTLE)
+
+    case.note('segments downwards at one event every 2 cycles')
+    case.rate_check(True)
+    for mid in range(2046, 1023, -1):
+        move(mid, ASK if mid % 2 == 0 else BID, gap=1)
+    case.rate_check(False)
+    case.quiet()
+    assert all(m in seen for m in range(1, 20)) and all(m in seen for m in range(1024, 2048))
+
+    case.note('mids near 2^32 in a window at 2^31')
+    high = (1 << 31) - 2048
+    case.host.remove_instrument(feed, 0, case.next_tag(), seq=case.next_seq[feed])
+    case.host.add_instrument(feed, 0, a, high, case.next_tag(), seq=case.next_seq[feed] + 1)
+    unsub_filler(case, feed)()
+    unsub_filler(case, feed)()
+    case.add(a, BID, 1, (1 << 31) - 1, 10)
+    case.add(a, ASK, 2, 1 << 31, 10)
+    case.idle(SETTLE)
+    for n, mid in enumerate([(1 << 32) - 2, 1 << 32, (1 << 32) + 1, (1 << 32) + 3, (1 << 32) - 3, (1 << 32) + 2,
+                             (1 << 32) - 1]):
+        move(mid, n & 1)
+        case.idle(SETTLE)
+
+    case.note('largest mid at the top of the price range')
+    top = (1 << 32) - 4096
+    case.host.remove_instrument(feed, 0, case.next_tag(), seq=case.next_seq[feed])
+    case.host.add_instrument(feed, 0, a, top, case.next_tag(), seq=case.next_seq[feed] + 1)
+    unsub_filler(case, feed)()
+    unsub_filler(case, feed)()
+    case.add(a, BID, 1, (1 << 32) - 2, 10)
+    case.add(a, ASK, 2, (1 << 32) - 1, 10)
+    case.idle(SETTLE)
+    move((1 << 33) - 2, BID)
+    case.idle(SETTLE)
+    move((1 << 33) - 5, ASK)
+    case.idle(SETTLE)
+    assert {1 << 32, (1 << 32) - 1, (1 << 33) - 2} <= seen
+    read_book_registers(case, [0], [feed])
+    return case
+
 CASES = [case_basic, case_random_books, case_forwarding, case_errors, case_deltas, case_corners, case_dr1,
          case_dr2, case_dr3, case_dr4, case_dr5, case_dr6, case_dr9, case_dr13, case_reset, case_bank_swap,
-         case_restarts, case_unbalanced_chain, case_reconfig_load, case_swap_midrefresh, case_registers]
+         case_restarts, case_unbalanced_chain, case_reconfig_load, case_swap_midrefresh, case_registers,
+         case_mid_sweep]
 
 
 def main():

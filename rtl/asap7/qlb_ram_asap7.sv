@@ -28,12 +28,13 @@ module qlb_ram_asap7 #(
   // the write mask, so a 66-bit level takes one column and a 2-bit packed column
   // instead of two full columns.
   function automatic int pack_log2(int rem_width, int addr_width);
-    int p;
-    p = 0;
-    while ((rem_width > 0) && ((rem_width << (p + 1)) <= TILE_WIDTH) && ((p + 1) < addr_width)) begin
-      p++;
+    int shift;
+    shift = 0;
+    while ((rem_width > 0) && ((rem_width << (shift + 1)) <= TILE_WIDTH) &&
+           ((shift + 1) < addr_width)) begin
+      shift++;
     end
-    return p;
+    return shift;
   endfunction
 
   localparam int FULL_COLS = WIDTH / TILE_WIDTH;

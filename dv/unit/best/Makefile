@@ -3,7 +3,9 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/best
 SEED  ?= 1
 
-VERILATOR_SIM := verilator --binary --timing --assert -Wno-lint -Wno-style
+# Heavy testbench code compiles far faster without C++ optimization, and runs in seconds anyway
+VERILATOR_SIM := verilator --binary --timing --assert -Wno-lint -Wno-style -j 0 \
+                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 RTL := $(ROOT)/rtl/pkg/qlb_pkg.sv $(ROOT)/rtl/common/qlb_fifo.sv \
        $(ROOT)/rtl/common/qlb_ram_1r1w.sv $(ROOT)/rtl/units/qlb_best_msb.sv
 BEST_RTL := $(RTL) $(ROOT)/rtl/units/qlb_best_search.sv $(ROOT)/rtl/units/qlb_best.sv

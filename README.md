@@ -72,7 +72,9 @@ The test command is `make ci`, which runs `make lint`, `make test` and
 | --- | --- |
 | make lint | Verilator -Wall and slang on the full and the small build |
 | make test | unit testbenches and every top-level case in `dv/tests/cases` |
-| make elab | Yosys reads the whole design and checks for latches, loops and drivers |
+| make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors) |
+| make elab-full | the same on the full-size build, by hand (over 25 minutes) |
+| make coverage | line and branch coverage of the RTL over every top-level case |
 | make cases | regenerates the cases from the model |
 | make capacity | order-table capacity measured by the model |
 | make formal | SymbiYosys proofs (outside CI) |
@@ -80,8 +82,48 @@ The test command is `make ci`, which runs `make lint`, `make test` and
 
 ## Measured results
 
-| Figure | Requirement | Measured | Target that measured it |
+Figures from the top-level cases come from `make test`, which prints the worst
+of each figure over all cases after the per-case lines. The model figures come
+from the Python reference model.
+
+| Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
+| event beat to first delta | at most 40 cycles | 40 cycles | make test (deltas, restarts, unbalanced_chain) |
+| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 167 cycles | make test (deltas, restarts) |
+| chain of 136 even and 120 odd strikes | about 37 + max(E, O) | 175 cycles | make test (unbalanced_chain) |
+| chain of 200 even and 56 odd strikes | about 37 + max(E, O) | 239 cycles | make test (unbalanced_chain) |
+| sustained input with no backpressure | one event every 2 cycles | o_ev_tready never fell | make test (random_books, dr1_named_commands, reconfig_load) |
+| maximum delta error, sigma*sqrt(T) >= 0.005 | at most 1.0e-4 | 3.4e-5 on the deltas received | make test |
+| maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | python3 dv/model/check_accuracy.py |
+| orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
+| orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
+| RTL line and branch coverage of the top-level cases | 90% | lines 99.5%, branches 96.8% | make coverage |
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys proofs on the small build. The checkers are
+bound into the units, so the same properties also compile in Verilator.
+`formal/README.rst` lists every assumption and what each harness leaves out.
+
+| Proof | Unit | Kind | Result |
+| --- | --- | --- | --- |
+| level aggregate equals the sum of its operations | qlb_ladder | bounded, depth 12 | pass |
+| best search returns the true best | qlb_best_search | k-induction | pass |
+| each accepted event leaves ingress exactly once | qlb_ingress | bounded, depth 14 | pass |
+| each slot commits in the order table exactly once | qlb_order_table | k-induction | pass |
+| no delta beat mixes bank generations | qlb_delta | pdr | pass |
+| each strike's emitted stamp strictly increases | qlb_delta | bounded, depth 24 | pass, cover undecided |
+| every dirty strike is dispatched within 8 cycles | qlb_sched | bounded, depth 18 | pass |
 
 ## Known issues
 
+| Issue | Reason |
+| --- | --- |
+| Window slides are not built | A slide command is refused with status SLIDE_ARG. The rebuild RAM, the scrubber's slide walk, the fold pass, quiet entering levels and the window flags are missing, so the review findings on slides (DR7, DR12 and the slide half of DR10) have no test. |
+| make formal fails | The cover task of the stamp proof was undecided after about 6 minutes, and an undecided task is a failure. The proofs themselves pass. |
+| The first-delta figure has no margin | It is exactly 40 cycles. The event port feeds the sequence compare without a port register, so the event inputs must be driven from flops. A port register would add one cycle. |
+| Formal harnesses are cut down | The level proof starts from ladder operations, not events, and the bank proof does not follow the parameter values. See `formal/README.rst`. |
+| No four-state or gate-level simulation | Verilator is two-state, so the testbench's X checks cannot fire. Icarus was not run on RTL or on a netlist. |
+| Mutants and place and route | `make mutants` and `make pnr` are not written. |
+| Full-size elaboration is outside CI | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
+| Full-size synthesis does not finish | `make synth` stops at the flow's memory check, because seven arrays above 4,096 bits sit outside the RAM wrapper, so there is no timing figure yet. See `syn/README.rst`. |
