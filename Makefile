@@ -15,7 +15,8 @@ all: lint elab test
 
 # The top-level run goes last so that its closing line ends the output
 ci:
-	$(MAKE) lint elab unit tb-build
+	$(MAKE) lint elab unit tb-build cov-build
+	$(MAKE) coverage
 	$(MAKE) tb-test
 
 # LINT

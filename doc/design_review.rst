@@ -45,7 +45,7 @@ fix.
      - high
      - The rail state becomes none at dispatch and the in-order lane result
        sets it again.
-     - dr4_rail_in_flight
+     - dr4_rail_in_flight, restarts
    * - A strike at rail 0 with window 103.6 to 116.8 while the mid jumps from
        100 to 120. It is neither inside the window nor off a rail, so it stays
        at 0 where the true delta is 1.
@@ -58,7 +58,7 @@ fix.
      - high
      - Every slot sends a token to the scheduler. A command and its event's
        own mid change are one refresh stamped with that event's sequence.
-     - dr6_swap_with_mid
+     - dr6_swap_with_mid, swap_midrefresh, reconfig_load
    * - A slide with 65,536 entering orders while a fifth of the events are
        price-moving modifies on the sliding side took 163,840 cycles.
      - high
@@ -71,7 +71,7 @@ fix.
      - No hardware fix. The figure is stated for one refresh on an idle
        engine, chains share the lanes block by block, and the host balances
        strike parity.
-     - deltas (balanced chain only)
+     - unbalanced_chain, deltas
    * - A chain whose only dirty strikes sit in its 16th block scans 15 clean
        blocks first, and its first delta leaves at 51 cycles.
      - high
@@ -101,4 +101,4 @@ fix.
      - medium
      - A per-strike flag forces the first result out after an add, and a
        per-strike add count drops stale results.
-     - dr13_readd
+     - dr13_remove_readd

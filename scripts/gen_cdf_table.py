@@ -18,12 +18,28 @@ def entry(k):
     return math.floor(value + 0.5)
 
 
-def rom_case(lines, name, width, words):
-    lines.append("    case (" + name + "_addr)")
-    for address, word in enumerate(words):
-        lines.append(f"      {width}'d{address}: {name}_word = {ENTRY_W}'d{word};")
-    lines.append(f"      default: {name}_word = {ENTRY_W}'d{words[-1]};")
-    lines.append("    endcase")
+def packed_table(lines, name, depth, depth_name, words):
+    pad = depth - len(words)
+    lines.append(f"  localparam logic [{depth_name}-1:0][ENTRY_W-1:0] {name} = {{")
+    if pad > 0:
+        lines.append(f"    {{{pad}{{{ENTRY_W}'d{words[-1]}}}}},")
+    for word in reversed(words[1:]):
+        lines.append(f"    {ENTRY_W}'d{word},")
+    lines.append(f"    {ENTRY_W}'d{words[0]}")
+    lines.append("  };")
+
+
+def slice_read(lines, name):
+    upper = name.upper()
+    lines += [
+        "  always_comb begin",
+        f"    for (int l = 0; l < {upper}_SLICES; l++) begin",
+        "      logic [SLICE_ENTRIES-1:0][ENTRY_W-1:0] slice;",
+        f"      slice = {upper}[SLICE_ENTRIES*l+:SLICE_ENTRIES];",
+        f"      {name}_slice[l] = slice[{name}_addr[SLICE_W-1:0]];",
+        "    end",
+        "  end",
+    ]
 
 
 def main():
@@ -59,20 +75,40 @@ def main():
         "  logic [ENTRY_W-1:0] odd_r;",
         "  logic               odd_index_r;",
         "",
+        "  localparam int SLICE_ENTRIES = 4;",
+        "  localparam int SLICE_W = $clog2(SLICE_ENTRIES);",
+        "  localparam int EVEN_SLICES = CDF_SEGS / SLICE_ENTRIES;",
+        "  localparam int ODD_SLICES = CDF_SEGS / 2 / SLICE_ENTRIES;",
+        "",
         "  // Segment j needs T[j] and T[j+1], one from each ROM",
         "  assign even_addr = INDEX_W'(({1'b0, i_index} + 1'b1) >> 1);",
         "  assign odd_addr  = i_index[INDEX_W-1:1];",
         "",
-        "  // EVEN ENTRIES",
-        "  always_comb begin",
+        "  // END POINTS",
+        "  // Entries run from the last address down to 0, and even addresses past",
+        f"  // {len(even) - 1} read the last entry.",
     ]
-    rom_case(lines, "even", 8, even)
-    lines.append("  end")
+    packed_table(lines, "EVEN", SEGMENTS, "CDF_SEGS", even)
     lines.append("")
-    lines.append("  // ODD ENTRIES")
-    lines.append("  always_comb begin")
-    rom_case(lines, "odd", 7, odd)
-    lines.append("  end")
+    packed_table(lines, "ODD", SEGMENTS // 2, "CDF_SEGS / 2", odd)
+    lines += [
+        "",
+        "  // SLICE READ",
+        "  // Yosys turns every mux of constants with three or more select bits into a",
+        "  // ROM, so the tables are read four entries at a time and the upper address",
+        "  // bits select among the slices. The tables then stay in logic.",
+        "  logic [EVEN_SLICES-1:0][ENTRY_W-1:0] even_slice;",
+        "  logic [ ODD_SLICES-1:0][ENTRY_W-1:0] odd_slice;",
+        "",
+    ]
+    slice_read(lines, "even")
+    lines.append("")
+    slice_read(lines, "odd")
+    lines += [
+        "",
+        "  assign even_word = even_slice[even_addr[INDEX_W-1:SLICE_W]];",
+        "  assign odd_word  = odd_slice[odd_addr[INDEX_W-2:SLICE_W]];",
+    ]
     lines += [
         "",
         "  always_ff @(posedge i_clk) begin",

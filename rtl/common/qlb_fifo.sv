@@ -17,15 +17,15 @@ module qlb_fifo #(
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [PTR_W-1:0] rd_ptr_r;
-  logic [PTR_W-1:0] rd_ptr_nxt;
-  logic [PTR_W-1:0] wr_ptr_r;
-  logic [PTR_W-1:0] wr_ptr_nxt;
-  logic [CNT_W-1:0] count_r;
-  logic [CNT_W-1:0] count_nxt;
-  logic             do_push;
-  logic             do_pop;
+  logic [DEPTH-1:0][WIDTH-1:0] mem_r;  // packed, so synthesis keeps it in flops
+  logic [PTR_W-1:0]            rd_ptr_r;
+  logic [PTR_W-1:0]            rd_ptr_nxt;
+  logic [PTR_W-1:0]            wr_ptr_r;
+  logic [PTR_W-1:0]            wr_ptr_nxt;
+  logic [CNT_W-1:0]            count_r;
+  logic [CNT_W-1:0]            count_nxt;
+  logic                        do_push;
+  logic                        do_pop;
 
   assign do_push = i_push && (!o_full || i_pop);
   assign do_pop  = i_pop && !o_empty;

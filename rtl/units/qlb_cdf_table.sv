@@ -22,280 +22,307 @@ module qlb_cdf_table
   logic [ENTRY_W-1:0] odd_r;
   logic               odd_index_r;
 
+  localparam int SLICE_ENTRIES = 4;
+  localparam int SLICE_W = $clog2(SLICE_ENTRIES);
+  localparam int EVEN_SLICES = CDF_SEGS / SLICE_ENTRIES;
+  localparam int ODD_SLICES = CDF_SEGS / 2 / SLICE_ENTRIES;
+
   // Segment j needs T[j] and T[j+1], one from each ROM
   assign even_addr = INDEX_W'(({1'b0, i_index} + 1'b1) >> 1);
   assign odd_addr  = i_index[INDEX_W-1:1];
 
-  // EVEN ENTRIES
+  // END POINTS
+  // Entries run from the last address down to 0, and even addresses past
+  // 128 read the last entry.
+  localparam logic [CDF_SEGS-1:0][ENTRY_W-1:0] EVEN = {
+    {127{21'd1048576}},
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048575,
+    21'd1048575,
+    21'd1048575,
+    21'd1048575,
+    21'd1048575,
+    21'd1048574,
+    21'd1048574,
+    21'd1048573,
+    21'd1048572,
+    21'd1048572,
+    21'd1048570,
+    21'd1048569,
+    21'd1048568,
+    21'd1048566,
+    21'd1048563,
+    21'd1048560,
+    21'd1048557,
+    21'd1048552,
+    21'd1048547,
+    21'd1048541,
+    21'd1048533,
+    21'd1048524,
+    21'd1048512,
+    21'd1048499,
+    21'd1048483,
+    21'd1048464,
+    21'd1048442,
+    21'd1048415,
+    21'd1048383,
+    21'd1048346,
+    21'd1048302,
+    21'd1048250,
+    21'd1048189,
+    21'd1048118,
+    21'd1048034,
+    21'd1047937,
+    21'd1047824,
+    21'd1047692,
+    21'd1047540,
+    21'd1047364,
+    21'd1047161,
+    21'd1046927,
+    21'd1046658,
+    21'd1046351,
+    21'd1045999,
+    21'd1045597,
+    21'd1045140,
+    21'd1044621,
+    21'd1044033,
+    21'd1043368,
+    21'd1042617,
+    21'd1041772,
+    21'd1040822,
+    21'd1039758,
+    21'd1038567,
+    21'd1037238,
+    21'd1035758,
+    21'd1034113,
+    21'd1032289,
+    21'd1030272,
+    21'd1028045,
+    21'd1025592,
+    21'd1022895,
+    21'd1019939,
+    21'd1016703,
+    21'd1013170,
+    21'd1009322,
+    21'd1005138,
+    21'd1000600,
+    21'd995688,
+    21'd990384,
+    21'd984669,
+    21'd978524,
+    21'd971931,
+    21'd964873,
+    21'd957335,
+    21'd949301,
+    21'd940758,
+    21'd931692,
+    21'd922093,
+    21'd911952,
+    21'd901263,
+    21'd890019,
+    21'd878218,
+    21'd865861,
+    21'd852948,
+    21'd839485,
+    21'd825479,
+    21'd810940,
+    21'd795881,
+    21'd780317,
+    21'd764267,
+    21'd747752,
+    21'd730796,
+    21'd713426,
+    21'd695669,
+    21'd677558,
+    21'd659126,
+    21'd640408,
+    21'd621442,
+    21'd602266,
+    21'd582921,
+    21'd563448,
+    21'd543890,
+    21'd524288
+  };
+
+  localparam logic [CDF_SEGS / 2-1:0][ENTRY_W-1:0] ODD = {
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048576,
+    21'd1048575,
+    21'd1048575,
+    21'd1048575,
+    21'd1048575,
+    21'd1048575,
+    21'd1048574,
+    21'd1048574,
+    21'd1048573,
+    21'd1048573,
+    21'd1048572,
+    21'd1048571,
+    21'd1048570,
+    21'd1048568,
+    21'd1048567,
+    21'd1048564,
+    21'd1048562,
+    21'd1048558,
+    21'd1048554,
+    21'd1048550,
+    21'd1048544,
+    21'd1048537,
+    21'd1048528,
+    21'd1048518,
+    21'd1048506,
+    21'd1048492,
+    21'd1048474,
+    21'd1048454,
+    21'd1048429,
+    21'd1048400,
+    21'd1048365,
+    21'd1048325,
+    21'd1048277,
+    21'd1048221,
+    21'd1048155,
+    21'd1048077,
+    21'd1047987,
+    21'd1047882,
+    21'd1047760,
+    21'd1047619,
+    21'd1047455,
+    21'd1047266,
+    21'd1047048,
+    21'd1046797,
+    21'd1046510,
+    21'd1046180,
+    21'd1045805,
+    21'd1045376,
+    21'd1044889,
+    21'd1044336,
+    21'd1043711,
+    21'd1043004,
+    21'd1042207,
+    21'd1041311,
+    21'd1040305,
+    21'd1039179,
+    21'd1037920,
+    21'd1036517,
+    21'd1034957,
+    21'd1033225,
+    21'd1031306,
+    21'd1029186,
+    21'd1026848,
+    21'd1024275,
+    21'd1021451,
+    21'd1018357,
+    21'd1014975,
+    21'd1011287,
+    21'd1007273,
+    21'd1002914,
+    21'd998192,
+    21'd993087,
+    21'd987579,
+    21'd981651,
+    21'd975284,
+    21'd968461,
+    21'd961165,
+    21'd953381,
+    21'd945094,
+    21'd936291,
+    21'd926960,
+    21'd917091,
+    21'd906676,
+    21'd895710,
+    21'd884188,
+    21'd872109,
+    21'd859474,
+    21'd846285,
+    21'd832549,
+    21'd818275,
+    21'd803475,
+    21'd788161,
+    21'd772352,
+    21'd756067,
+    21'd739328,
+    21'd722161,
+    21'd704594,
+    21'd686656,
+    21'd668380,
+    21'd649800,
+    21'd630954,
+    21'd611878,
+    21'd592612,
+    21'd573198,
+    21'd553677,
+    21'd534092
+  };
+
+  // SLICE READ
+  // Yosys turns every mux of constants with three or more select bits into a
+  // ROM, so the tables are read four entries at a time and the upper address
+  // bits select among the slices. The tables then stay in logic.
+  logic [EVEN_SLICES-1:0][ENTRY_W-1:0] even_slice;
+  logic [ ODD_SLICES-1:0][ENTRY_W-1:0] odd_slice;
+
   always_comb begin
-    case (even_addr)
-      8'd0: even_word = 21'd524288;
-      8'd1: even_word = 21'd543890;
-      8'd2: even_word = 21'd563448;
-      8'd3: even_word = 21'd582921;
-      8'd4: even_word = 21'd602266;
-      8'd5: even_word = 21'd621442;
-      8'd6: even_word = 21'd640408;
-      8'd7: even_word = 21'd659126;
-      8'd8: even_word = 21'd677558;
-      8'd9: even_word = 21'd695669;
-      8'd10: even_word = 21'd713426;
-      8'd11: even_word = 21'd730796;
-      8'd12: even_word = 21'd747752;
-      8'd13: even_word = 21'd764267;
-      8'd14: even_word = 21'd780317;
-      8'd15: even_word = 21'd795881;
-      8'd16: even_word = 21'd810940;
-      8'd17: even_word = 21'd825479;
-      8'd18: even_word = 21'd839485;
-      8'd19: even_word = 21'd852948;
-      8'd20: even_word = 21'd865861;
-      8'd21: even_word = 21'd878218;
-      8'd22: even_word = 21'd890019;
-      8'd23: even_word = 21'd901263;
-      8'd24: even_word = 21'd911952;
-      8'd25: even_word = 21'd922093;
-      8'd26: even_word = 21'd931692;
-      8'd27: even_word = 21'd940758;
-      8'd28: even_word = 21'd949301;
-      8'd29: even_word = 21'd957335;
-      8'd30: even_word = 21'd964873;
-      8'd31: even_word = 21'd971931;
-      8'd32: even_word = 21'd978524;
-      8'd33: even_word = 21'd984669;
-      8'd34: even_word = 21'd990384;
-      8'd35: even_word = 21'd995688;
-      8'd36: even_word = 21'd1000600;
-      8'd37: even_word = 21'd1005138;
-      8'd38: even_word = 21'd1009322;
-      8'd39: even_word = 21'd1013170;
-      8'd40: even_word = 21'd1016703;
-      8'd41: even_word = 21'd1019939;
-      8'd42: even_word = 21'd1022895;
-      8'd43: even_word = 21'd1025592;
-      8'd44: even_word = 21'd1028045;
-      8'd45: even_word = 21'd1030272;
-      8'd46: even_word = 21'd1032289;
-      8'd47: even_word = 21'd1034113;
-      8'd48: even_word = 21'd1035758;
-      8'd49: even_word = 21'd1037238;
-      8'd50: even_word = 21'd1038567;
-      8'd51: even_word = 21'd1039758;
-      8'd52: even_word = 21'd1040822;
-      8'd53: even_word = 21'd1041772;
-      8'd54: even_word = 21'd1042617;
-      8'd55: even_word = 21'd1043368;
-      8'd56: even_word = 21'd1044033;
-      8'd57: even_word = 21'd1044621;
-      8'd58: even_word = 21'd1045140;
-      8'd59: even_word = 21'd1045597;
-      8'd60: even_word = 21'd1045999;
-      8'd61: even_word = 21'd1046351;
-      8'd62: even_word = 21'd1046658;
-      8'd63: even_word = 21'd1046927;
-      8'd64: even_word = 21'd1047161;
-      8'd65: even_word = 21'd1047364;
-      8'd66: even_word = 21'd1047540;
-      8'd67: even_word = 21'd1047692;
-      8'd68: even_word = 21'd1047824;
-      8'd69: even_word = 21'd1047937;
-      8'd70: even_word = 21'd1048034;
-      8'd71: even_word = 21'd1048118;
-      8'd72: even_word = 21'd1048189;
-      8'd73: even_word = 21'd1048250;
-      8'd74: even_word = 21'd1048302;
-      8'd75: even_word = 21'd1048346;
-      8'd76: even_word = 21'd1048383;
-      8'd77: even_word = 21'd1048415;
-      8'd78: even_word = 21'd1048442;
-      8'd79: even_word = 21'd1048464;
-      8'd80: even_word = 21'd1048483;
-      8'd81: even_word = 21'd1048499;
-      8'd82: even_word = 21'd1048512;
-      8'd83: even_word = 21'd1048524;
-      8'd84: even_word = 21'd1048533;
-      8'd85: even_word = 21'd1048541;
-      8'd86: even_word = 21'd1048547;
-      8'd87: even_word = 21'd1048552;
-      8'd88: even_word = 21'd1048557;
-      8'd89: even_word = 21'd1048560;
-      8'd90: even_word = 21'd1048563;
-      8'd91: even_word = 21'd1048566;
-      8'd92: even_word = 21'd1048568;
-      8'd93: even_word = 21'd1048569;
-      8'd94: even_word = 21'd1048570;
-      8'd95: even_word = 21'd1048572;
-      8'd96: even_word = 21'd1048572;
-      8'd97: even_word = 21'd1048573;
-      8'd98: even_word = 21'd1048574;
-      8'd99: even_word = 21'd1048574;
-      8'd100: even_word = 21'd1048575;
-      8'd101: even_word = 21'd1048575;
-      8'd102: even_word = 21'd1048575;
-      8'd103: even_word = 21'd1048575;
-      8'd104: even_word = 21'd1048575;
-      8'd105: even_word = 21'd1048576;
-      8'd106: even_word = 21'd1048576;
-      8'd107: even_word = 21'd1048576;
-      8'd108: even_word = 21'd1048576;
-      8'd109: even_word = 21'd1048576;
-      8'd110: even_word = 21'd1048576;
-      8'd111: even_word = 21'd1048576;
-      8'd112: even_word = 21'd1048576;
-      8'd113: even_word = 21'd1048576;
-      8'd114: even_word = 21'd1048576;
-      8'd115: even_word = 21'd1048576;
-      8'd116: even_word = 21'd1048576;
-      8'd117: even_word = 21'd1048576;
-      8'd118: even_word = 21'd1048576;
-      8'd119: even_word = 21'd1048576;
-      8'd120: even_word = 21'd1048576;
-      8'd121: even_word = 21'd1048576;
-      8'd122: even_word = 21'd1048576;
-      8'd123: even_word = 21'd1048576;
-      8'd124: even_word = 21'd1048576;
-      8'd125: even_word = 21'd1048576;
-      8'd126: even_word = 21'd1048576;
-      8'd127: even_word = 21'd1048576;
-      8'd128: even_word = 21'd1048576;
-      default: even_word = 21'd1048576;
-    endcase
+    for (int l = 0; l < EVEN_SLICES; l++) begin
+      logic [SLICE_ENTRIES-1:0][ENTRY_W-1:0] slice;
+      slice = EVEN[SLICE_ENTRIES*l+:SLICE_ENTRIES];
+      even_slice[l] = slice[even_addr[SLICE_W-1:0]];
+    end
   end
 
-  // ODD ENTRIES
   always_comb begin
-    case (odd_addr)
-      7'd0: odd_word = 21'd534092;
-      7'd1: odd_word = 21'd553677;
-      7'd2: odd_word = 21'd573198;
-      7'd3: odd_word = 21'd592612;
-      7'd4: odd_word = 21'd611878;
-      7'd5: odd_word = 21'd630954;
-      7'd6: odd_word = 21'd649800;
-      7'd7: odd_word = 21'd668380;
-      7'd8: odd_word = 21'd686656;
-      7'd9: odd_word = 21'd704594;
-      7'd10: odd_word = 21'd722161;
-      7'd11: odd_word = 21'd739328;
-      7'd12: odd_word = 21'd756067;
-      7'd13: odd_word = 21'd772352;
-      7'd14: odd_word = 21'd788161;
-      7'd15: odd_word = 21'd803475;
-      7'd16: odd_word = 21'd818275;
-      7'd17: odd_word = 21'd832549;
-      7'd18: odd_word = 21'd846285;
-      7'd19: odd_word = 21'd859474;
-      7'd20: odd_word = 21'd872109;
-      7'd21: odd_word = 21'd884188;
-      7'd22: odd_word = 21'd895710;
-      7'd23: odd_word = 21'd906676;
-      7'd24: odd_word = 21'd917091;
-      7'd25: odd_word = 21'd926960;
-      7'd26: odd_word = 21'd936291;
-      7'd27: odd_word = 21'd945094;
-      7'd28: odd_word = 21'd953381;
-      7'd29: odd_word = 21'd961165;
-      7'd30: odd_word = 21'd968461;
-      7'd31: odd_word = 21'd975284;
-      7'd32: odd_word = 21'd981651;
-      7'd33: odd_word = 21'd987579;
-      7'd34: odd_word = 21'd993087;
-      7'd35: odd_word = 21'd998192;
-      7'd36: odd_word = 21'd1002914;
-      7'd37: odd_word = 21'd1007273;
-      7'd38: odd_word = 21'd1011287;
-      7'd39: odd_word = 21'd1014975;
-      7'd40: odd_word = 21'd1018357;
-      7'd41: odd_word = 21'd1021451;
-      7'd42: odd_word = 21'd1024275;
-      7'd43: odd_word = 21'd1026848;
-      7'd44: odd_word = 21'd1029186;
-      7'd45: odd_word = 21'd1031306;
-      7'd46: odd_word = 21'd1033225;
-      7'd47: odd_word = 21'd1034957;
-      7'd48: odd_word = 21'd1036517;
-      7'd49: odd_word = 21'd1037920;
-      7'd50: odd_word = 21'd1039179;
-      7'd51: odd_word = 21'd1040305;
-      7'd52: odd_word = 21'd1041311;
-      7'd53: odd_word = 21'd1042207;
-      7'd54: odd_word = 21'd1043004;
-      7'd55: odd_word = 21'd1043711;
-      7'd56: odd_word = 21'd1044336;
-      7'd57: odd_word = 21'd1044889;
-      7'd58: odd_word = 21'd1045376;
-      7'd59: odd_word = 21'd1045805;
-      7'd60: odd_word = 21'd1046180;
-      7'd61: odd_word = 21'd1046510;
-      7'd62: odd_word = 21'd1046797;
-      7'd63: odd_word = 21'd1047048;
-      7'd64: odd_word = 21'd1047266;
-      7'd65: odd_word = 21'd1047455;
-      7'd66: odd_word = 21'd1047619;
-      7'd67: odd_word = 21'd1047760;
-      7'd68: odd_word = 21'd1047882;
-      7'd69: odd_word = 21'd1047987;
-      7'd70: odd_word = 21'd1048077;
-      7'd71: odd_word = 21'd1048155;
-      7'd72: odd_word = 21'd1048221;
-      7'd73: odd_word = 21'd1048277;
-      7'd74: odd_word = 21'd1048325;
-      7'd75: odd_word = 21'd1048365;
-      7'd76: odd_word = 21'd1048400;
-      7'd77: odd_word = 21'd1048429;
-      7'd78: odd_word = 21'd1048454;
-      7'd79: odd_word = 21'd1048474;
-      7'd80: odd_word = 21'd1048492;
-      7'd81: odd_word = 21'd1048506;
-      7'd82: odd_word = 21'd1048518;
-      7'd83: odd_word = 21'd1048528;
-      7'd84: odd_word = 21'd1048537;
-      7'd85: odd_word = 21'd1048544;
-      7'd86: odd_word = 21'd1048550;
-      7'd87: odd_word = 21'd1048554;
-      7'd88: odd_word = 21'd1048558;
-      7'd89: odd_word = 21'd1048562;
-      7'd90: odd_word = 21'd1048564;
-      7'd91: odd_word = 21'd1048567;
-      7'd92: odd_word = 21'd1048568;
-      7'd93: odd_word = 21'd1048570;
-      7'd94: odd_word = 21'd1048571;
-      7'd95: odd_word = 21'd1048572;
-      7'd96: odd_word = 21'd1048573;
-      7'd97: odd_word = 21'd1048573;
-      7'd98: odd_word = 21'd1048574;
-      7'd99: odd_word = 21'd1048574;
-      7'd100: odd_word = 21'd1048575;
-      7'd101: odd_word = 21'd1048575;
-      7'd102: odd_word = 21'd1048575;
-      7'd103: odd_word = 21'd1048575;
-      7'd104: odd_word = 21'd1048575;
-      7'd105: odd_word = 21'd1048576;
-      7'd106: odd_word = 21'd1048576;
-      7'd107: odd_word = 21'd1048576;
-      7'd108: odd_word = 21'd1048576;
-      7'd109: odd_word = 21'd1048576;
-      7'd110: odd_word = 21'd1048576;
-      7'd111: odd_word = 21'd1048576;
-      7'd112: odd_word = 21'd1048576;
-      7'd113: odd_word = 21'd1048576;
-      7'd114: odd_word = 21'd1048576;
-      7'd115: odd_word = 21'd1048576;
-      7'd116: odd_word = 21'd1048576;
-      7'd117: odd_word = 21'd1048576;
-      7'd118: odd_word = 21'd1048576;
-      7'd119: odd_word = 21'd1048576;
-      7'd120: odd_word = 21'd1048576;
-      7'd121: odd_word = 21'd1048576;
-      7'd122: odd_word = 21'd1048576;
-      7'd123: odd_word = 21'd1048576;
-      7'd124: odd_word = 21'd1048576;
-      7'd125: odd_word = 21'd1048576;
-      7'd126: odd_word = 21'd1048576;
-      7'd127: odd_word = 21'd1048576;
-      default: odd_word = 21'd1048576;
-    endcase
+    for (int l = 0; l < ODD_SLICES; l++) begin
+      logic [SLICE_ENTRIES-1:0][ENTRY_W-1:0] slice;
+      slice = ODD[SLICE_ENTRIES*l+:SLICE_ENTRIES];
+      odd_slice[l] = slice[odd_addr[SLICE_W-1:0]];
+    end
   end
+
+  assign even_word = even_slice[even_addr[INDEX_W-1:SLICE_W]];
+  assign odd_word  = odd_slice[odd_addr[INDEX_W-2:SLICE_W]];
 
   always_ff @(posedge i_clk) begin
     if (i_rd_en) begin

@@ -30,9 +30,9 @@ module qlb_delta_filter
   typedef logic [LSTRIKE_W-1:0] index_t;
 
   // STRIKE STATE
-  logic    alive_r  [LANE_STRIKES];
-  logic    emitted_r[LANE_STRIKES];
-  addcnt_t addcnt_r [LANE_STRIKES];
+  logic    [LANE_STRIKES-1:0] alive_r;  // packed, so synthesis keeps them in flops
+  logic    [LANE_STRIKES-1:0] emitted_r;
+  addcnt_t [LANE_STRIKES-1:0] addcnt_r;
   index_t  index;
   logic    evt_hit;
   addcnt_t evt_addcnt;

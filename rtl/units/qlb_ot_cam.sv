@@ -26,14 +26,14 @@ module qlb_ot_cam
     input  book_t         i_clear_book
 );
 
-  ot_cam_entry_t cam_r    [CAM_DEPTH];
-  ot_cam_entry_t cam_nxt  [CAM_DEPTH];
-  cam_vec_t      match_r;
-  ot_qty_cmp_t   qty_cmp_r[CAM_DEPTH];
-  cam_vec_t      live;
-  cam_vec_t      hit;
-  cam_vec_t      add_sel;
-  cam_vec_t      taken;
+  ot_cam_entry_t [CAM_DEPTH-1:0] cam_r;  // packed, so synthesis keeps it in flops
+  ot_cam_entry_t [CAM_DEPTH-1:0] cam_nxt;
+  cam_vec_t                      match_r;
+  ot_qty_cmp_t   [CAM_DEPTH-1:0] qty_cmp_r;
+  cam_vec_t                      live;
+  cam_vec_t                      hit;
+  cam_vec_t                      add_sel;
+  cam_vec_t                      taken;
 
   // COMPARE
   always_ff @(posedge i_clk) begin

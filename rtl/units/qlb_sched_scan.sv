@@ -43,14 +43,14 @@ module qlb_sched_scan
   localparam union_t UNION_MIN = {1'b1, {(UNION_W - 1) {1'b0}}};
 
   // BLOCK STATE
-  logic   [NUM_BLOCKS-1:0] todo_r;
-  logic   [NUM_BLOCKS-1:0] todo_nxt;
-  logic   [NUM_BLOCKS-1:0] force_r;
-  logic   [NUM_BLOCKS-1:0] force_nxt;
-  logic   [NUM_BLOCKS-1:0] cand_r;
-  logic   [NUM_BLOCKS-1:0] cand_nxt;
-  union_t                  union_lo_r[NUM_BLOCKS][2];
-  union_t                  union_hi_r[NUM_BLOCKS][2];
+  logic [NUM_BLOCKS-1:0] todo_r;
+  logic [NUM_BLOCKS-1:0] todo_nxt;
+  logic [NUM_BLOCKS-1:0] force_r;
+  logic [NUM_BLOCKS-1:0] force_nxt;
+  logic [NUM_BLOCKS-1:0] cand_r;
+  logic [NUM_BLOCKS-1:0] cand_nxt;
+  union_t [NUM_BLOCKS-1:0][1:0] union_lo_r;  // packed, so synthesis keeps them in flops
+  union_t [NUM_BLOCKS-1:0][1:0] union_hi_r;
 
   // Candidates are registered from the ln S and bank of the next cycle, so they
   // are in place with the restart that the new ln S brings. Rail flags may lag

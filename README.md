@@ -65,8 +65,8 @@ The ports, formats, arithmetic and registers are specified in
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make test` and
-`make elab`. `.ci/run` installs the Python packages and then calls it.
+The test command is `make ci`, which runs `make lint`, `make elab`,
+`make test` and `make coverage`. `.ci/run` installs the Python packages and then calls it.
 
 | Target | What it runs |
 | --- | --- |
