@@ -97,7 +97,7 @@ from the Python reference model.
 | maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | python3 dv/model/check_accuracy.py |
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
-| RTL line and branch coverage of the top-level cases | 90% | lines 99.5%, branches 96.8% | make coverage |
+| RTL line and branch coverage of the top-level cases | 90% | lines 99.0% (481 of 486), branches 97.0% (673 of 694) | make coverage |
 
 ## Formal proofs
 
