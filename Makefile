@@ -9,7 +9,7 @@ YOSYS      ?= yosys
 PYTHON     ?= python3
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab elab-full test unit cases capacity clean
+.PHONY: all ci lint elab elab-full test unit cases capacity accuracy clean
 
 all: lint elab test
 
@@ -78,6 +78,9 @@ cases:
 
 capacity:
 	$(PYTHON) dv/model/capacity.py
+
+accuracy:
+	$(PYTHON) dv/model/check_accuracy.py
 
 clean:
 	rm -rf $(BUILD)

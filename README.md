@@ -77,6 +77,7 @@ The test command is `make ci`, which runs `make lint`, `make elab`,
 | make coverage | line and branch coverage of the RTL over every top-level case |
 | make cases | regenerates the cases from the model |
 | make capacity | order-table capacity measured by the model |
+| make accuracy | fixed-point delta against SciPy's norm.cdf over random draws, in the model |
 | make formal | SymbiYosys proofs (outside CI) |
 | make synth | ASAP7 synthesis and pre-placement timing (outside CI) |
 
@@ -90,11 +91,11 @@ from the Python reference model.
 | --- | --- | --- | --- |
 | event beat to first delta | at most 40 cycles | 40 cycles | make test (deltas, restarts, unbalanced_chain) |
 | event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 167 cycles | make test (deltas, restarts) |
-| chain of 136 even and 120 odd strikes | about 37 + max(E, O) | 175 cycles | make test (unbalanced_chain) |
-| chain of 200 even and 56 odd strikes | about 37 + max(E, O) | 239 cycles | make test (unbalanced_chain) |
+| chain of 136 even and 120 odd strikes | about 173, from 37 + max(E, O) in the interface note | 175 cycles | make test (unbalanced_chain) |
+| chain of 200 even and 56 odd strikes | about 237, from 37 + max(E, O) in the interface note | 239 cycles | make test (unbalanced_chain) |
 | sustained input with no backpressure | one event every 2 cycles | o_ev_tready never fell | make test (random_books, dr1_named_commands, reconfig_load) |
 | maximum delta error, sigma*sqrt(T) >= 0.005 | at most 1.0e-4 | 3.4e-5 on the deltas received | make test |
-| maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | python3 dv/model/check_accuracy.py |
+| maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
 | RTL line and branch coverage of the top-level cases | 90% | lines 99.0% (481 of 486), branches 97.0% (673 of 694) | make coverage |
