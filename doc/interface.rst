@@ -196,6 +196,57 @@ kept in the order table but changes no level and gives no level record. A level
 holds the sum of the quantities of its live orders (49 bits) and their number
 (17 bits), which cannot overflow with the table and CAM full.
 
+Window slides
+-------------
+
+A slide moves a book's window by a signed shift ``d`` (BCMD_SHIFT), a multiple
+of 64 with ``0 < |d| < 4096``. It is checked in its slot in this order and
+refused with the first status that applies: UNBOUND, SLIDE_ARG (also when
+``base + d`` is negative or ``base + d + 4096`` exceeds 2^32), SLIDE_BUSY, then
+SLIDE_BEST. SLIDE_BEST applies when a non-empty side's best would lie outside
+the new window, which for ``d > 0`` means any ask below ``base + d`` or every
+bid below it, and for ``d < 0`` any bid at or above ``base + d + 4096`` or every
+ask at or above it. A refused slide changes nothing.
+
+An accepted slide takes effect at once, before its slot's event. The leaving
+range (in the old window and not the new) is emptied without level records,
+and its orders stay in the order table outside the window. The entering range
+(in the new window and not the old) is then built from the order table in the
+background while events continue.
+
+* The side whose market edge the window moves past (the bid side when
+  ``d > 0``, the ask side when ``d < 0``) is built only if it holds at least
+  one live order beyond that edge when the slide is accepted (a bid at or above
+  ``base + 4096``, or an ask below ``base``). The other side is always built.
+* On a side that is not built, the entering levels are live from the slide on,
+  exactly like the rest of the window.
+* On a side that is built, an entering level is quiet until it is folded. A
+  quiet level has no level records and takes no part in the side's best. Once
+  folded it reports like any other level.
+* A side is waiting while it is built and either holds no live level, or is the
+  market side and its folds have neither reached a level nor finished. A waiting
+  side reports empty (best 0 and its empty flag) with its window flag set, and
+  the book then has no mid, so its deltas are held.
+* Each folded level gives one snapshot record with its state at the sequence
+  the beat carries. The folds end with one completion record. Both come in
+  beats of their own, one record each, after the slide's command beat and in
+  any order with the book's event beats. Their TUSER holds the newest accepted
+  sequence of the book's feed when the level was folded, the book and the feed,
+  with best bid, best ask and flags 0.
+* The completion record carries the new window base as its price and side 0.
+  A level that the build touched but that ends empty still gives a snapshot
+  with quantity 0 and 0 orders. A side with nothing to fold gives none.
+* One slide is built at a time, in the order accepted. A slide that waits for
+  another one has all its entering levels quiet until its own build.
+* A clear-book or a removal of the book ends its slide at once, with no further
+  snapshot and no completion record. The book's window stays where the slide
+  put it and every level of the new window is live.
+
+At one event every 2 cycles a slide completes within 140,000 cycles of its slot
+with the order table full. Folds use ladder cycles that no event needs. If a
+side with folds left has had no free ladder cycle for GUARD slots in a row, the
+next slot is left empty, which is the only input stall a slide can cause.
+
 Level stream
 ------------
 
@@ -398,7 +449,8 @@ add instrument 0     bind (feed, instrument) to the book, window base from  book
                      not stale
 remove         1     unbind the book, book empty, not stale                 book not bound to
 instrument                                                                  the feed (UNBOUND)
-slide          2     move the book's window (not built yet, see README)     always (SLIDE_ARG)
+slide          2     move the book's window by BCMD_SHIFT ticks (see        see Window slides
+                     Window slides)
 stale clear    3     clear the book's stale flag                            book not bound to
                                                                             the feed (UNBOUND)
 =============  ====  =====================================================  =================
@@ -412,7 +464,10 @@ Status     Code    Meaning
 OK         0       applied
 BOUND      1       add instrument: book bound, or (feed, instrument) bound elsewhere
 UNBOUND    2       book not bound to the command's feed
-SLIDE_ARG  5       slide refused
+SLIDE_BEST 3       slide would move a best out of the window
+SLIDE_BUSY 4       the book already has a slide in progress
+SLIDE_ARG  5       slide shift is 0, not a multiple of 64, at least 4,096 in size,
+                   or would move the window outside prices 0 to 2^32 - 1
 OWNER      6       strike block owned by another book
 =========  ======  ==============================================================
 
@@ -507,6 +562,12 @@ Offset    Name              Access  Fields
 0x200+16f FEED_CNT          RO      feed f: +0 GAP, +4 OLD, +8 UNSUB, +12 BAD_TYPE
 0x400+32b BOOK_CNT          RO      book b: +0 UNKNOWN, +4 DUP_ADD, +8 FULL, +12 QTY,
                                     +16 CMD_REJ
+0x02C     SLIDE_STATUS      RO      [15:0] slide in progress per book, [16] walk
+                                    active, [23:20] book being built
+0x030     GUARD             RW      [7:0] slots without a free ladder cycle before a
+                                    slot is left empty, reset 16, 0 means 256
+0x034     SLIDE_CNT         RO      slides completed
+0x038     GUARD_CNT         RO      slots left empty by the guard
 ========  ================  ======  =================================================
 
 Counters are 32 bits, saturate at 0xFFFFFFFF and clear on CTRL.COUNTER_CLEAR.
@@ -525,6 +586,7 @@ Bit    IRQ source    Set when
 5      CMD_REJECT    a book or sched command is refused when applied
 6      BCMD_DONE     a book command is applied or refused
 7      SCMD_DONE     a sched command is applied or refused
+8      SLIDE_DONE    a slide's completion record is sent
 =====  ============  ================================================
 
 A source that sets a bit in the same cycle that the host clears it leaves the

@@ -231,6 +231,7 @@ package qlb_pkg;
     price_t                     base;
     logic signed [SHIFT_W-1:0]  shift;
     tag_t                       tag;
+    epoch_t                     epoch;  // book epoch before the slot, set by the order table
   } bcmd_apply_t;
 
   // SCHED COMMANDS
@@ -284,6 +285,7 @@ package qlb_pkg;
     price_t                   price;
     logic signed [QTY_W:0]    qty_delta;
     logic signed [1:0]        count_delta;
+    logic                     walked;  // the active slide walk has passed this order
   } lop_t;
 
   // Slot as it leaves the order table, after its ladder operations
@@ -438,6 +440,51 @@ package qlb_pkg;
   localparam int NUM_FEED_CNT = 4;
   localparam int NUM_BOOK_CNT = 5;
   localparam int NUM_CNT_SRC = 5;  // ingress feed, ingress command, order table, ladder, sched
+
+  // WINDOW SLIDES
+  localparam int FOLD_CREDITS = 4;  // level FIFO entries kept for fold beats
+  localparam int GUARD_W = 8;  // slots without a free ladder cycle before the guard
+  // Slide accepted by the ladder, queued for the order table's walk
+  typedef struct packed {
+    logic       valid;
+    book_t      book;
+    epoch_t     epoch;  // book epoch at the slide's slot
+    price_t     base;  // new window base
+    price_t     enter_lo;  // entering range [enter_lo, enter_hi), leaf aligned
+    price_t     enter_hi;
+    logic [1:0] build;  // per side: entering orders go to the rebuild RAM
+  } slide_req_t;
+  // Live order of the walked book, from the walk to the ladder
+  typedef struct packed {
+    logic   valid;
+    book_t  book;
+    side_e  side;
+    logic   beyond;  // outside the new window on the market side: count only
+    price_t price;
+    qty_t   qty;
+  } rb_add_t;
+  typedef struct packed {
+    logic  valid;
+    book_t book;
+  } walk_done_t;
+  // Fold snapshot or slide completion, from the ladder to best
+  typedef struct packed {
+    logic   valid;
+    logic   done;  // completion record; price is the new base
+    book_t  book;
+    feed_t  feed;
+    seq_t   seq;  // newest accepted sequence of the book's feed before the fold
+    side_e  side;
+    price_t price;
+    qsum_t  qty;
+    count_t count;
+  } snap_t;
+  // Slide state for the registers
+  typedef struct packed {
+    book_vec_t pending;  // accepted and not complete
+    logic      walking;
+    book_t     walk_book;
+  } slide_stat_t;
 
   // ORDER-ID HASH FOLDS
   function automatic logic [12:0] rotl13(logic [12:0] value, int amount);
