@@ -1432,7 +1432,8 @@ CASES = [case_basic, case_random_books, case_forwarding, case_errors, case_delta
 
 
 def main():
-    for make in CASES:
+    import gen_slide_cases
+    for make in CASES + gen_slide_cases.SLIDE_CASES:
         case = make()
         events, beats, deltas = case.finish()
         print(f'{case.name:22s} {events:5d} events {beats:6d} level beats {deltas:6d} delta lines')
