@@ -15,7 +15,7 @@ all: lint elab test
 
 # The top-level run goes last so that its closing line ends the output
 ci:
-	$(MAKE) lint elab unit tb-build cov-build
+	$(MAKE) lint elab unit tb-build cov-build cases
 	$(MAKE) coverage
 	$(MAKE) tb-test
 
@@ -73,8 +73,16 @@ include formal/formal.mk
 include syn/syn.mk
 
 # MODEL
-cases:
-	$(PYTHON) dv/model/gen_cases.py
+# The reference model writes the case files, which are not kept in git
+CASES_STAMP := $(BUILD)/cases/done
+
+cases: $(CASES_STAMP)
+
+$(CASES_STAMP): $(wildcard dv/model/*.py)
+	mkdir -p $(BUILD)/cases
+	$(PYTHON) dv/model/gen_cases.py > $(BUILD)/cases/gen.log
+	@echo "cases: $$(wc -l < $(BUILD)/cases/gen.log) cases written to dv/tests/cases"
+	touch $@
 
 capacity:
 	$(PYTHON) dv/model/capacity.py

@@ -34,7 +34,7 @@ $(COV_BIN): $(COV_SOURCES)
 	  -F $(COV_ROOT)/dv/tb/qlb_tb.f > $(COV_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(COV_BUILD)/build.log; exit 1; }
 
-coverage: $(COV_BIN)
+coverage: $(COV_BIN) cases
 	$(COV_PYTHON) $(COV_ROOT)/dv/cov/report.py --binary $(COV_BIN) --cases $(COV_CASES) \
 	  --known $(COV_KNOWN) --exclude $(COV_EXCLUDE) --rtl $(COV_ROOT)/rtl \
 	  --build $(COV_BUILD) --jobs $(COV_JOBS) --target $(COV_TARGET) -- $(COV_RUN_ARGS)

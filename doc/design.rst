@@ -16,8 +16,8 @@ Units
 ==================  =========  ====================================================
 Unit                Latency    Content
 ==================  =========  ====================================================
-qlb_ingress         2          skid buffer, 16-beat event FIFO, issue gate with
-                               level credits, per-feed sequence check,
+qlb_ingress         2          16-beat event FIFO, issue register, issue gate
+                               with level credits, per-feed sequence check,
                                subscription match, per-feed book-command FIFOs
 qlb_order_table     4          two hashed halves of 4-way sets, 32-entry CAM,
                                forwarding from every operation between read and
@@ -61,10 +61,25 @@ cycle. An operation reads at cycle r, compares at r+1, resolves at r+2 and
 writes at r+3. The compare stage takes the rows of the operations two and three
 ahead, and the resolve stage the row of the operation just ahead, so every
 event sees the newest state of its sets. When no event uses the port, the walk
-reads the next row and rewrites the entries of retired epochs as empty. It
-passes every row within 16,384 cycles, well inside the 32,768 epoch advances
-that a 15-bit epoch takes to come round. CAM entries are cleared in the cycle
-their book's epoch advances, so the walk does not visit the CAM.
+reads a row and rewrites the entries of retired epochs as empty. It reads the
+next row of its retire index or, while a slide is built, of its scan index, so
+every row is visited within 2 x 8,192 walk cycles however long a slide stalls
+the scan. At full load that is 16,384 slots, in which one clear a slot advances
+an epoch 16,384 times, half of the 32,768 that bring a 15-bit epoch round. CAM
+entries are cleared in the cycle their book's epoch advances, so the retire
+walk does not visit the CAM.
+
+A slide build reads every set index once, starting where the last build's scan
+stopped, and then the CAM in groups of 8 entries. Each live order of the book
+that enters the window, or lies beyond it on the market side, goes into a
+64-entry add queue that sends one add a cycle to the ladder. A step is issued
+only when the queue can take 8 adds from it and from every step still in
+flight. An event's ladder operations are marked walked when its set or CAM
+entry was read by a step that resolved before the event, so the pipeline order
+decides and the forwarding gives the walk the newest state. A clear, removal or
+add of the book ends its build at once, and the adds still queued are dropped
+at the head by their epoch. Waiting slides are held one per book in acceptance
+order, and an epoch advance of the book drops its waiting slide.
 
 Ladder and best tracker
 -----------------------
@@ -80,16 +95,39 @@ sees exactly the occupancy after its update and results land 3 cycles later in
 update order. The beat and token of a slot therefore carry the bests after that
 slot even while the next slot's updates arrive.
 
+During a slide the ladder sends fold and summary-word updates on a second port,
+in the same cycle as an event op of the other side, so each side has its own
+search pipeline and leaf copy. Bests are kept as offsets from the window base.
+When a slide commits, both offsets of the book move by the shift, because an
+accepted slide never moves a live best out of the window and the same level
+stays best. The window flags from the ladder report a waiting side as empty in
+every beat and token of its book.
+
+Fold beats wait in a queue of FOLD_CREDITS entries and take the cycles that
+slot beats leave free. The level FIFO holds LVL_FIFO_DEPTH + FOLD_CREDITS
+beats, and the pop of a fold beat returns a fold credit to the ladder instead
+of a level credit to ingress. Snapshots are held while an accepted slide's
+command beat is still inside the unit, which keeps a slide's records behind
+its command record.
+
 Scheduler and lanes
 -------------------
 
 Strikes sit in blocks of 16. Each block keeps, per bank, the union of its
 strikes' windows rounded outward to 16 bits and the flags of its strikes' rail
 states, so the scan compares ln S against every block of a chain in one cycle
-and reads only blocks that can hold a dirty strike. A dispatch sets a strike's
-rail to none, and only the result of the newest dispatch still in flight sets
-it again. Each lane keeps per strike the add count, an alive flag and an
-emitted flag, and drops a result whose add count is stale.
+and reads only blocks that can hold a dirty strike. A block is read when ln S
+lies in its union, when one of its strikes is at no rail, when ln S lies above
+the union and a strike is at the low rail, or when it lies below the union and
+a strike is at the high rail. A dispatch sets a strike's
+rail to none. A result sets it again only when no younger dispatch of the
+strike is in its lane, which the scheduler reads from a history of its own
+last 13 dispatches. A strike add or removal drops every result of that strike
+still in the lanes, and the first dispatch after an add forces its result out.
+The rail state has a fourth value for a strike not dispatched since its add,
+which gives that flag, so the scheduler keeps two rail bits and a chain bit
+per strike in flops and the lanes keep nothing per strike but the last-delta
+RAM.
 
 Not built
 ---------

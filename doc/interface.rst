@@ -206,7 +206,8 @@ refused with the first status that applies: UNBOUND, SLIDE_ARG (also when
 SLIDE_BEST. SLIDE_BEST applies when a non-empty side's best would lie outside
 the new window, which for ``d > 0`` means any ask below ``base + d`` or every
 bid below it, and for ``d < 0`` any bid at or above ``base + d + 4096`` or every
-ask at or above it. A refused slide changes nothing.
+ask at or above it. Only the levels inside the current window count for this
+check. A refused slide changes nothing.
 
 An accepted slide takes effect at once, before its slot's event. The leaving
 range (in the old window and not the new) is emptied without level records,
@@ -217,7 +218,8 @@ background while events continue.
 * The side whose market edge the window moves past (the bid side when
   ``d > 0``, the ask side when ``d < 0``) is built only if it holds at least
   one live order beyond that edge when the slide is accepted (a bid at or above
-  ``base + 4096``, or an ask below ``base``). The other side is always built.
+  ``base + 4096``, or an ask below ``base``, with ``base`` the window base
+  before the slide). The other side is always built.
 * On a side that is not built, the entering levels are live from the slide on,
   exactly like the rest of the window.
 * On a side that is built, an entering level is quiet until it is folded. A
@@ -236,6 +238,10 @@ background while events continue.
 * The completion record carries the new window base as its price and side 0.
   A level that the build touched but that ends empty still gives a snapshot
   with quantity 0 and 0 orders. A side with nothing to fold gives none.
+* Each side folds from its market end outward, bids downward and asks upward.
+  An entering level that the folds pass before the build has touched it gives
+  no snapshot and is live from then on. It holds no order at that point, so
+  its first level record gives its whole state.
 * One slide is built at a time, in the order accepted. A slide that waits for
   another one has all its entering levels quiet until its own build.
 * A clear-book or a removal of the book ends its slide at once, with no further
@@ -245,7 +251,10 @@ background while events continue.
 At one event every 2 cycles a slide completes within 140,000 cycles of its slot
 with the order table full. Folds use ladder cycles that no event needs. If a
 side with folds left has had no free ladder cycle for GUARD slots in a row, the
-next slot is left empty, which is the only input stall a slide can cause.
+next slot is left empty, which is the only input stall a slide can cause. The
+guard leaves at most one slot empty per fold. A slide that waits for the builds
+of k slides before it completes within (k + 1) times 140,000 cycles of its
+slot.
 
 Level stream
 ------------
@@ -316,17 +325,17 @@ Every strike has, per bank, the parameters ``ln K``, ``1/(sigma*sqrt(T))`` and
 ``c``, and an active window ``[lo, hi]`` of ln S. The host computes them and
 scales them as follows.
 
-=================  =====================  ========================================
-Quantity           Format                 Meaning
-=================  =====================  ========================================
-ln S               signed Q5.26, 32 bits  natural log of the mid in half ticks
-ln K               signed Q5.26, 32 bits  ln(strike / half-tick size)
-inverse mantissa   unsigned, 18 bits      M, with M * 2^-SH = (128/3)/(sigma*sqrt(T))
-inverse shift      unsigned, 6 bits       SH
-c                  signed Q10.21, 32 bits (128/3) * (r + sigma^2/2) * T / (sigma*sqrt(T))
-window lo, hi      signed Q5.26, 32 bits  outside [lo, hi] the call delta is at a rail
-call, put delta    signed Q1.15, 16 bits  call = N(d1), put = call - 1
-=================  =====================  ========================================
+================  ======================  ================================================
+Quantity          Format                  Meaning
+================  ======================  ================================================
+ln S              signed Q5.26, 32 bits   natural log of the mid in half ticks
+ln K              signed Q5.26, 32 bits   ln(strike / half-tick size)
+inverse mantissa  unsigned, 18 bits       M, with M * 2^-SH = (128/3)/(sigma*sqrt(T))
+inverse shift     unsigned, 6 bits        SH
+c                 signed Q10.21, 32 bits  (128/3) * (r + sigma^2/2) * T / (sigma*sqrt(T))
+window lo, hi     signed Q5.26, 32 bits   outside [lo, hi] the call delta is at a rail
+call, put delta   signed Q1.15, 16 bits   call = N(d1), put = call - 1
+================  ======================  ================================================
 
 The block computes, with every intermediate exact in two's complement:
 
@@ -423,6 +432,25 @@ chain, 128 even and 128 odd, engine idle
 sustained event rate with no backpressure               one every 2 cycles
 ======================================================  ===================
 
+We budget the path from an event beat to its first delta as follows. The event
+inputs end at the ingress issue register or its FIFO. The compare stage holds
+the sequence, command and instrument compares, and the apply logic after it
+feeds the order table's input register directly, so ingress adds 2 cycles.
+
+==================================================  ======
+Stage                                               Cycles
+==================================================  ======
+ingress issue register, loaded from the port        1
+ingress compare, then apply into the order table    1
+order table                                         4
+ladder                                              3
+best tracker                                        5
+mid and ln S                                        6
+scheduler                                           6
+delta lane and delta FIFO                           14
+total                                               40
+==================================================  ======
+
 The lanes are bound to strike parity, so a chain with E even and O odd strikes
 takes about ``37 + max(E, O)`` cycles. The host should place each chain's
 strikes evenly between even and odd indexes. Refreshes of different books share
@@ -434,6 +462,13 @@ Commands
 Commands are queued through registers and take effect at a named feed
 sequence or, when immediate, with the next accepted event of their feed.
 
+An immediate command is taken by the first accepted event of its feed that
+reaches the command's FIFO after the push. That can be an event whose beat was
+accepted before the push and is still in the book pipeline. A host that needs
+a command applied after a given event names a later sequence, or pushes the
+command at least 40 cycles after that event's beat while the outputs are not
+backpressured.
+
 Book commands wait in a 4-entry FIFO per feed. The head is applied in the slot
 of the first accepted event of its feed whose sequence is at least the
 command's (any accepted event of the feed, if immediate), just before that
@@ -441,35 +476,35 @@ event. A push is refused with SLVERR when the FIFO is full or when a named
 command's sequence is not above that of the last named command pushed for its
 feed since reset.
 
-=============  ====  =====================================================  =================
-Command        Kind  Effect                                                 Refused when
-=============  ====  =====================================================  =================
-add instrument 0     bind (feed, instrument) to the book, window base from  book bound, or the
-                     BCMD_BASE with the low 6 bits taken as 0, book empty,  pair bound (BOUND)
-                     not stale
-remove         1     unbind the book, book empty, not stale                 book not bound to
-instrument                                                                  the feed (UNBOUND)
-slide          2     move the book's window by BCMD_SHIFT ticks (see        see Window slides
-                     Window slides)
-stale clear    3     clear the book's stale flag                            book not bound to
-                                                                            the feed (UNBOUND)
-=============  ====  =====================================================  =================
+==============  ====  =====================================================  =================
+Command         Kind  Effect                                                 Refused when
+==============  ====  =====================================================  =================
+add instrument  0     bind (feed, instrument) to the book, window base from  book bound, or the
+                      BCMD_BASE with the low 6 bits taken as 0, book empty,  pair bound (BOUND)
+                      not stale
+remove          1     unbind the book, book empty, not stale                 book not bound to
+instrument                                                                   the feed (UNBOUND)
+slide           2     move the book's window by BCMD_SHIFT ticks (see        see Window slides
+                      Window slides)
+stale clear     3     clear the book's stale flag                            book not bound to
+                                                                             the feed (UNBOUND)
+==============  ====  =====================================================  =================
 
 A refused book command is counted (CMD_REJ) on its book and reported with its
 status in its command record.
 
-=========  ======  ==============================================================
-Status     Code    Meaning
-=========  ======  ==============================================================
-OK         0       applied
-BOUND      1       add instrument: book bound, or (feed, instrument) bound elsewhere
-UNBOUND    2       book not bound to the command's feed
-SLIDE_BEST 3       slide would move a best out of the window
-SLIDE_BUSY 4       the book already has a slide in progress
-SLIDE_ARG  5       slide shift is 0, not a multiple of 64, at least 4,096 in size,
-                   or would move the window outside prices 0 to 2^32 - 1
-OWNER      6       strike block owned by another book
-=========  ======  ==============================================================
+==========  ====  ==============================================================
+Status      Code  Meaning
+==========  ====  ==============================================================
+OK          0     applied
+BOUND       1     add instrument: book bound, or (feed, instrument) bound elsewhere
+UNBOUND     2     book not bound to the command's feed
+SLIDE_BEST  3     slide would move a best out of the window
+SLIDE_BUSY  4     the book already has a slide in progress
+SLIDE_ARG   5     slide shift is 0, not a multiple of 64, at least 4,096 in size,
+                  or would move the window outside prices 0 to 2^32 - 1
+OWNER       6     strike block owned by another book
+==========  ====  ==============================================================
 
 Sched commands wait in an 8-entry FIFO per feed and are applied by the slot
 token of the first accepted event of their feed whose sequence is at least the
@@ -483,7 +518,7 @@ of the last named command pushed for its feed.
 =============  ====  =====================================================  =================
 Command        Kind  Effect                                                 Refused when
 =============  ====  =====================================================  =================
-bank swap      0     flip the book's active bank, generation + 1 (mod 256), never
+bank swap      0     flip the book's active bank, generation + 1 mod 256,   never
                      mark the whole chain dirty
 add strike     1     strike joins the book's chain, block claimed if free,  block owned by
                      marked dirty, emits its first result in any case       another book
@@ -519,61 +554,64 @@ ignored, on write-only registers too. Reserved bits read as 0. The block takes o
 write and one read at a time, and the write address and data may arrive in
 either order.
 
-========  ================  ======  =================================================
-Offset    Name              Access  Fields
-========  ================  ======  =================================================
-0x000     ID                RO      0x514C4231
-0x004     SIZE0             RO      [7:0] books, [15:8] feeds, [23:16] lanes
-0x008     SIZE1             RO      [15:0] strikes, [31:16] ticks
-0x00C     CTRL              WO      [3:0] RESYNC per feed, [8] COUNTER_CLEAR
-0x010     STATUS            RO      [0] INIT_DONE, [7:4] book FIFO empty per feed,
-                                    [11:8] sched FIFO empty per feed
-0x014     IRQ_STATUS        RW1C    see below
-0x018     IRQ_ENABLE        RW      same bits as IRQ_STATUS
-0x01C     STALE             RO      [15:0] stale flag per book
-0x020     BOUND             RO      [15:0] book bound to an instrument
-0x024     BCMD_DONE         RO      last applied book command: [7:0] tag,
-                                    [11:8] status, [31] one applied since reset
-0x028     SCMD_DONE         RO      last applied sched command, same fields
-0x040     BCMD_SEQ_LO       RW      sequence [31:0]
-0x044     BCMD_SEQ_HI       RW      sequence [63:32]
-0x048     BCMD_INSTR        RW      instrument
-0x04C     BCMD_BASE         RW      window base
-0x050     BCMD_SHIFT        RW      [12:0] signed shift in ticks
-0x054     BCMD_PUSH         WO      [1:0] kind, [2] immediate, [5:4] feed,
-                                    [11:8] book, [23:16] tag
-0x060     SCMD_SEQ_LO       RW      sequence [31:0]
-0x064     SCMD_SEQ_HI       RW      sequence [63:32]
-0x068     SCMD_TARGET       RW      [11:0] strike, or block for block kinds
-0x06C     SCMD_MASK         RW      [15:0] strikes of the block
-0x070     SCMD_PUSH         WO      [2:0] kind, [3] immediate, [5:4] feed,
-                                    [11:8] book, [23:16] tag
-0x080     PRM_STRIKE        RW      [11:0] strike, [16] bank
-0x084     PRM_LNK           RW      ln K
-0x088     PRM_INV           RW      [17:0] mantissa, [29:24] shift
-0x08C     PRM_C             RW      c
-0x090     PRM_WLO           RW      window lo
-0x094     PRM_WHI           RW      window hi
-0x098     PRM_WRITE         WO      [0] write parameters, [1] write window
-0x09C     PRM_STATE         RO      for PRM_STRIKE: [0] in a chain, [1] block owned,
-                                    [7:4] owner book, [8] owner's active bank
-0x100+4b  BOOK_STATE        RO      book b: [7:0] generation, [8] active bank,
-                                    [9] bound, [10] stale, [13:12] feed
-0x200+16f FEED_CNT          RO      feed f: +0 GAP, +4 OLD, +8 UNSUB, +12 BAD_TYPE
-0x400+32b BOOK_CNT          RO      book b: +0 UNKNOWN, +4 DUP_ADD, +8 FULL, +12 QTY,
-                                    +16 CMD_REJ
-0x02C     SLIDE_STATUS      RO      [15:0] slide in progress per book, [16] walk
-                                    active, [23:20] book being built
-0x030     GUARD             RW      [7:0] slots without a free ladder cycle before a
-                                    slot is left empty, reset 16, 0 means 256
-0x034     SLIDE_CNT         RO      slides completed
-0x038     GUARD_CNT         RO      slots left empty by the guard
-========  ================  ======  =================================================
+=========  ================  ======  =================================================
+Offset     Name              Access  Fields
+=========  ================  ======  =================================================
+0x000      ID                RO      0x514C4231
+0x004      SIZE0             RO      [7:0] books, [15:8] feeds, [23:16] lanes
+0x008      SIZE1             RO      [15:0] strikes, [31:16] ticks
+0x00C      CTRL              WO      [3:0] RESYNC per feed, [8] COUNTER_CLEAR
+0x010      STATUS            RO      [0] INIT_DONE, [7:4] book FIFO empty per feed,
+                                     [11:8] sched FIFO empty per feed
+0x014      IRQ_STATUS        RW1C    see below
+0x018      IRQ_ENABLE        RW      same bits as IRQ_STATUS
+0x01C      STALE             RO      [15:0] stale flag per book
+0x020      BOUND             RO      [15:0] book bound to an instrument
+0x024      BCMD_DONE         RO      last applied book command: [7:0] tag,
+                                     [11:8] status, [31] one applied since reset
+0x028      SCMD_DONE         RO      last applied sched command, same fields
+0x02C      SLIDE_STATUS      RO      [15:0] slide in progress per book, [16] walk
+                                     active, [23:20] book being built, or the
+                                     last one built while no slide is
+0x030      GUARD             RW      [7:0] slots without a free ladder cycle before a
+                                     slot is left empty, reset 16, 0 means 256
+0x034      SLIDE_CNT         RO      slides completed
+0x038      GUARD_CNT         RO      slots left empty by the guard
+0x040      BCMD_SEQ_LO       RW      sequence [31:0]
+0x044      BCMD_SEQ_HI       RW      sequence [63:32]
+0x048      BCMD_INSTR        RW      instrument
+0x04C      BCMD_BASE         RW      window base
+0x050      BCMD_SHIFT        RW      [12:0] signed shift in ticks
+0x054      BCMD_PUSH         WO      [1:0] kind, [2] immediate, [5:4] feed,
+                                     [11:8] book, [23:16] tag
+0x060      SCMD_SEQ_LO       RW      sequence [31:0]
+0x064      SCMD_SEQ_HI       RW      sequence [63:32]
+0x068      SCMD_TARGET       RW      [11:0] strike, or block for block kinds
+0x06C      SCMD_MASK         RW      [15:0] strikes of the block
+0x070      SCMD_PUSH         WO      [2:0] kind, [3] immediate, [5:4] feed,
+                                     [11:8] book, [23:16] tag
+0x080      PRM_STRIKE        RW      [11:0] strike, [16] bank
+0x084      PRM_LNK           RW      ln K
+0x088      PRM_INV           RW      [17:0] mantissa, [29:24] shift
+0x08C      PRM_C             RW      c
+0x090      PRM_WLO           RW      window lo
+0x094      PRM_WHI           RW      window hi
+0x098      PRM_WRITE         WO      [0] write parameters, [1] write window
+0x09C      PRM_STATE         RO      for PRM_STRIKE: [0] in a chain, [1] block owned,
+                                     [7:4] owner book, [8] owner's active bank
+0x100+4b   BOOK_STATE        RO      book b: [7:0] generation, [8] active bank,
+                                     [9] bound, [10] stale, [13:12] feed
+0x200+16f  FEED_CNT          RO      feed f: +0 GAP, +4 OLD, +8 UNSUB, +12 BAD_TYPE
+0x400+32b  BOOK_CNT          RO      book b: +0 UNKNOWN, +4 DUP_ADD, +8 FULL, +12 QTY,
+                                     +16 CMD_REJ
+=========  ================  ======  =================================================
 
 Counters are 32 bits, saturate at 0xFFFFFFFF and clear on CTRL.COUNTER_CLEAR.
 A count and a clear in the same cycle leave the counter at 0. CTRL bits are
 pulses and read as 0. RESYNC makes the next event of the feed set a new
-baseline.
+baseline. BCMD_DONE holds the command of the latest slot that carried a book
+command, a slide included, even though a slide is reported only once the ladder
+has decided it.
 
 =====  ============  ================================================
 Bit    IRQ source    Set when

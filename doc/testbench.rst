@@ -42,6 +42,15 @@ Line                                            Action
                                                 within ``first`` cycles and the last delta
                                                 of that stamp within ``last`` cycles of the
                                                 event beat with that sequence being accepted
+``T feed seq limit``                            the slide applied in the slot of the event
+                                                with that feed and sequence must send its
+                                                completion record within ``limit`` cycles
+                                                of that event beat being accepted
+``U feed seq limit``                            wait until that slide's completion record
+                                                has been received, and fail after
+                                                ``limit`` cycles
+``G addr max name``                             AXI4-Lite read (addr hex) printed as figure
+                                                ``name``, which must not exceed ``max``
 ``P text``                                      print text in the log
 ==============================================  =========================================
 
@@ -56,6 +65,62 @@ all decimal. A line ``RESET`` marks a ``Z`` line of the stimulus. The beats
 received before the reset must be a prefix of the expected beats before the
 marker, and checking resumes exactly after it.
 
+Window slides add four kinds of line, all decimal. Snapshot and completion
+records are not listed as beats, because they may come at any point after the
+slide's command beat. The model gives the state of every entering level
+instead.
+
+======================================================  ==============================================
+Line                                                    Meaning
+======================================================  ==============================================
+``SLIDE feed seq book base lo hi bid ask``              a slide accepted in the slot with this feed and
+                                                        sequence, new base, entering range
+                                                        ``[lo, hi)``, and 1 for each side that is built
+``END feed seq end``                                    that slide was ended by the clear-book or
+                                                        removal in the slot with sequence ``end``
+``H feed seq side price at qty count``                  an entering level of a built side of that
+                                                        slide holds qty and count after the slot with
+                                                        sequence ``at``, until its next H line. A level
+                                                        with no H line is empty.
+``WAIT mask``                                           the next beat line may show the sides in mask
+                                                        (1 bid, 2 ask) waiting
+======================================================  ==============================================
+
+The H lines of one level come together and in sequence order. The model writes
+them for the whole slide, from its slot to the U line that waits for it or to
+its end.
+
+A book's slide runs from its command beat to its completion record. A beat of
+the book whose sequence is at least the slide's, below the end of an ended
+slide and, once the completion has been received, not above the completion's
+sequence, is checked with these tolerances:
+
+* A side in its WAIT mask may show best 0 with its empty and window flags set,
+  in which case the locked and crossed flags are 0. Otherwise every best and
+  flag is exact, and the window flags are 0.
+* A level record of an entering level of a built side may be left out while
+  the level is quiet, which is until its snapshot has been received or, once
+  it has, for events up to the snapshot's sequence. A record left out for an
+  event above the sequence of a snapshot received later is a failure.
+* A record of such a level that is present before any snapshot marks the
+  level as passed by the folds untouched. It must be exact, the level must
+  have been empty before that event, every later record of the level must be
+  present, and the level may then give no snapshot.
+
+Every other record and beat is exact. A snapshot record must name the current
+slide's book and feed, an entering level of a built side, a sequence from the
+slide's own up to the newest one sent on the feed and below its end, and must
+equal the level's H state at its sequence. Each level gives at most one
+snapshot. The completion record must carry the new base, a sequence in the
+same range, and come once, after the slide's snapshots. At that point every
+level that holds orders at the completion's sequence must have given a
+snapshot or be marked as passed untouched. A slide without an END line that
+has no completion record at the end of the case is a failure.
+
+The model writes a WAIT mask for each beat of a sliding book. A built market
+side may always wait. Another built side may wait while it holds no live level
+outside the entering range.
+
 Expected delta file (``CASE.dlt``)
 ----------------------------------
 
@@ -69,6 +134,8 @@ Line                                             Meaning
 ``F strike call``                                last delta emitted for the strike must
                                                  carry this call value at the end
 ``N strike``                                     the strike must emit nothing at all
+``C stamp count``                                at most count deltas may carry this
+                                                 stamp (a refresh stopped partway)
 ``RESET``                                        as in the level file, for deltas
 ===============================================  ========================================
 
@@ -79,6 +146,12 @@ any ``M`` line is exact: the deltas received with that stamp must be exactly
 its ``M`` lines, no more and no fewer. The model writes ``M`` lines only for
 refreshes that cannot be restarted, because the next mid change of the book
 comes after the refresh has ended. At the end every ``F`` must hold.
+
+A waiting side takes the book's mid away, and the mid returns in a later slot
+of the book with that slot's stamp. While a side of a sliding book may wait,
+and in the first slot of the book after that, the model therefore writes ``V``
+lines for every slot of the book at the book's current mid, and it writes no
+``M`` lines for the book until the outputs have settled after that slot.
 
 Expected error file (``CASE.err``)
 ----------------------------------

@@ -2,6 +2,10 @@
 # the leaf word it read, and the leaf word read for a symbolic block is the
 # newest one sent for it. Assumes summaries consistent with the running
 # summary of qlb_ladder. Full proof by k-induction.
+[tasks]
+bid
+ask
+
 [options]
 mode prove
 depth 8
@@ -10,7 +14,8 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_best.sv --top qlb_best_search
+bid: read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_best.sv --top qlb_best_search
+ask: read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_best.sv --top qlb_best_search -G SIDE=qlb_pkg::SIDE_ASK
 prep -top qlb_best_search
 
 [files]

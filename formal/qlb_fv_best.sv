@@ -225,6 +225,8 @@ module qlb_fv_best
 
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
+  m_checked_side :
+  assume property (@(posedge i_clk) check_side == i_side);
 
   // Induction strengthening on the leaf RAM word of the checked block
   leaf_t mem_word;
@@ -240,6 +242,8 @@ module qlb_fv_best
       !shadow_summary_r[check_block] || (leaf_written_r && (shadow_leaf_r != '0)));
 `endif  m_summary :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_summary);
+  m_own_side :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_occ.valid || (i_occ.side == i_side));
 
   a_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -262,12 +266,12 @@ bind qlb_best_search qlb_fv_best u_fv_best (
     .i_base_leaf(i_base_leaf),
     .i_read_leaf(read_leaf),
 `ifdef FORMAL
-    .i_bid_mem  (u_bid_leaf.mem_r),
-    .i_ask_mem  (u_ask_leaf.mem_r),
+    .i_bid_mem  (u_leaf.mem_r),
+    .i_ask_mem  (u_leaf.mem_r),
 `endif
     .i_valid    (o_valid),
     .i_book     (o_book),
-    .i_side     (o_side),
+    .i_side     (SIDE),
     .i_found    (o_found),
     .i_offset   (o_offset)
 );

@@ -77,24 +77,19 @@ module qlb_fv_delta_stamp
   logic dispatch_force;
   logic dispatched_r;
   seq_t dispatch_stamp_r;
-  logic    added;
-  logic    added_r;  // strike added since its last dispatch
-  logic    event_hit;
-  logic    alive_r;
-  addcnt_t addcnt_r;  // add count of the newest add or removal
-  addcnt_t event_addcnt;
-  addcnt_t dispatch_addcnt;
+  logic added;
+  logic added_r;  // strike added since its last dispatch
+  logic event_hit;
+  logic alive_r;
 
   always_comb begin
-    dispatch_hit    = 1'b0;
-    dispatch_force  = 1'b0;
-    dispatch_addcnt = '0;
+    dispatch_hit   = 1'b0;
+    dispatch_force = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (i_dispatch.valid && i_dispatch.lane[l].valid
           && (i_dispatch.lane[l].strike == check_strike)) begin
-        dispatch_hit    = 1'b1;
-        dispatch_force  = i_dispatch.lane[l].force_emit;
-        dispatch_addcnt = i_dispatch.lane[l].addcnt;
+        dispatch_hit   = 1'b1;
+        dispatch_force = i_dispatch.lane[l].force_emit;
       end
     end
   end
@@ -103,18 +98,15 @@ module qlb_fv_delta_stamp
       && (i_strike_evt.block == check_strike[STRIKE_W-1:BSTRIKE_W])
       && i_strike_evt.mask[check_strike[BSTRIKE_W-1:0]];
   assign added = event_hit && i_strike_evt.alive;
-  assign event_addcnt = i_strike_evt.addcnt[check_strike[BSTRIKE_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dispatched_r <= 1'b0;
       added_r      <= 1'b0;
       alive_r      <= 1'b0;
-      addcnt_r     <= '0;
     end else begin
       if (event_hit) begin
-        alive_r  <= i_strike_evt.alive;
-        addcnt_r <= event_addcnt;
+        alive_r <= i_strike_evt.alive;
       end
       if (dispatch_hit) begin
         dispatched_r <= 1'b1;
@@ -174,10 +166,8 @@ module qlb_fv_delta_stamp
   // odd strikes in their own lanes. An add takes the stamp of a newer token,
   // so the first dispatch after it has a higher stamp, and only that dispatch
   // forces its result out. A strike is dispatched only while it is in a
-  // chain, with the add count of its newest add, which reaches the lanes
-  // ahead of the dispatch. Every add and removal steps the add count by one.
+  // chain, after its add has reached the lanes.
   logic env_live;
-  logic env_event;
   logic env_order;
   logic env_force;
   logic env_parity;
@@ -185,8 +175,7 @@ module qlb_fv_delta_stamp
 
   assign env_order = !(dispatch_hit && dispatched_r) || ((i_dispatch.stamp >= dispatch_stamp_r)
       && (!(added_r || added) || (i_dispatch.stamp > dispatch_stamp_r)));
-  assign env_event = !event_hit || (event_addcnt == addcnt_r + 1'b1);
-  assign env_live = !dispatch_hit || (alive_r && (dispatch_addcnt == addcnt_r));
+  assign env_live = !dispatch_hit || (alive_r && !event_hit);
   assign env_force = !(dispatch_hit && dispatch_force) || added_r || added;
   assign env_same_call = !(result_hit && computed_r && (i_result_stamp == computed_stamp_r))
       || (result_call == computed_call_r);
@@ -217,8 +206,6 @@ module qlb_fv_delta_stamp
   assume property (@(posedge i_clk) !started_r || i_rst_n);
 `endif  m_order :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_order);
-  m_event :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_event);
   m_live :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_live);
   m_force :

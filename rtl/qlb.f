@@ -1,13 +1,19 @@
 pkg/qlb_pkg.sv
 common/qlb_fifo.sv
 common/qlb_ram_1r1w.sv
-common/qlb_skid.sv
 units/qlb_ingress.sv
 units/qlb_ot_pkg.sv
 units/qlb_ot_cam.sv
 units/qlb_ot_output.sv
+units/qlb_ot_slides.sv
+units/qlb_ot_addq.sv
+units/qlb_ot_walk.sv
 units/qlb_order_table.sv
+units/qlb_ladder_pkg.sv
 units/qlb_ladder_side.sv
+units/qlb_ladder_rebuild.sv
+units/qlb_ladder_fold.sv
+units/qlb_ladder_slide.sv
 units/qlb_ladder.sv
 units/qlb_best_msb.sv
 units/qlb_best_search.sv

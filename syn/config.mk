@@ -18,6 +18,8 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     =
 # The strike tables loop over all 4,096 strikes, past the frontend's default unroll limit of 4,000
 export SYNTH_SLANG_ARGS   = --unroll-limit=65536
+# Per-pass times at the end of the log
+export YOSYS_FLAGS        = -v 3 -d
 
 # RAM MACROS
 export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef

@@ -58,7 +58,7 @@ def parse_stat(text, top):
 
 def parse_sta(text):
     """Return (totals, groups, paths) from the report that sta.tcl writes."""
-    for marker in ("== SUMMARY", "== GROUPS", "== PATHS", "== END"):
+    for marker in ("== SUMMARY", "== GROUPS", "== PATHS", "== PORTS", "== END"):
         if marker not in text:
             raise ReportError(f"sta report: section {marker} missing")
 
@@ -69,6 +69,15 @@ def parse_sta(text):
             raise ReportError(f"sta report: {key} missing")
         totals[key] = float(match.group(1))
 
+    match = re.search(r"^fanout_nets (\d+)$", text, re.M)
+    if not match:
+        raise ReportError("sta report: fanout_nets missing")
+    totals["fanout_nets"] = int(match.group(1))
+    match = re.search(r"^fanout_missed (\d+)$", text, re.M)
+    if not match:
+        raise ReportError("sta report: fanout_missed missing")
+    totals["fanout_missed"] = int(match.group(1))
+
     section = text.split("== GROUPS", 1)[1].split("== PATHS", 1)[0]
     groups = []
     for line in section.splitlines()[2:]:
@@ -77,7 +86,7 @@ def parse_sta(text):
             raise ReportError(f"sta report: bad group line '{line}'")
         groups.append((fields[0], float(fields[1]), float(fields[2]), int(fields[3])))
 
-    section = text.split("== PATHS", 1)[1].split("== END", 1)[0]
+    section = text.split("== PATHS", 1)[1].split("== PORTS", 1)[0]
     paths = []
     pattern = re.compile(r"^(\S+)\s+(-?[0-9.]+)\s+(\d+)\s+(\d+)\s+(\S+) -> (\S+)$")
     for line in section.splitlines()[2:]:
@@ -88,7 +97,16 @@ def parse_sta(text):
         paths.append((group, float(slack), int(cells), int(fanout), start, end))
     if not groups or not paths:
         raise ReportError("sta report: no path groups or no paths")
-    return totals, groups, paths
+
+    section = text.split("== PORTS", 1)[1].split("== END", 1)[0]
+    ports = []
+    for line in section.splitlines()[2:]:
+        fields = line.split()
+        if len(fields) != 6:
+            raise ReportError(f"sta report: bad port line '{line}'")
+        slack = float("inf") if fields[1] == "inf" else float(fields[1])
+        ports.append((fields[0], slack, *[int(field) for field in fields[2:]]))
+    return totals, groups, paths, ports
 
 
 def main():
@@ -101,7 +119,7 @@ def main():
 
     try:
         total, types = parse_stat(read(args.stat), args.top)
-        totals, groups, paths = parse_sta(read(args.sta))
+        totals, groups, paths, ports = parse_sta(read(args.sta))
     except (ReportError, ValueError) as err:
         print(f"report: {err}", file=sys.stderr)
         return 1
@@ -115,6 +133,8 @@ def main():
     print(f"worst slack    {totals['worst']:.1f} ps")
     print(f"wns            {totals['wns']:.1f} ps")
     print(f"tns            {totals['tns']:.1f} ps")
+    print(f"fanout nets    {totals['fanout_nets']} timed as buffered (over 32 loads), "
+          f"{totals['fanout_missed']} not found")
 
     print()
     print(f"{'group':<14} {'worst':>9} {'tns':>12} {'failing':>8}")
@@ -125,6 +145,22 @@ def main():
     print(f"{'slack':>9} {'cells':>5} {'fanout':>6}  startpoint -> endpoint")
     for group, slack, cells, fanout, start, end in sorted(paths, key=lambda p: p[1])[: args.paths]:
         print(f"{slack:>9.1f} {cells:>5} {fanout:>6}  {start} -> {end}")
+
+    print()
+    if not ports:
+        print("event inputs   none in this design")
+        return 0
+    open_bits = [port for port in ports if port[4] or port[5]]
+    deepest = sorted(ports, key=lambda p: (-p[2], p[1]))[:5]
+    print(f"event inputs   {len(ports)} bits, {sum(port[3] for port in ports)} endpoints, "
+          f"deepest {deepest[0][2]} cells")
+    print(f"               {len(open_bits)} bits reach an output or another unit before a flop")
+    for port, slack, cells, count, outputs, outside in open_bits[:10]:
+        print(f"{slack:>9.1f} {cells:>5} {count:>6}  {port} "
+              f"({outputs} to outputs, {outside} outside the unit)")
+    print("deepest        slack cells endpoints")
+    for port, slack, cells, count, _, _ in deepest:
+        print(f"{slack:>9.1f} {cells:>5} {count:>6}  {port}")
     return 0
 
 

@@ -5,9 +5,9 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from host import (BCMD_DONE, BOUND, CTRL, IRQ_ENABLE, IRQ_STATUS, PRM_STATE, PRM_STRIKE, PRM_WRITE, SCMD_DONE, STALE,
-                  STATUS, Host, book_cnt, book_state, exact_call, feed_cnt)
-from qlb_model import (ADD, ASK, BID, CLEAR, DELETE, EXECUTE, MODIFY, NUM_BOOKS, NUM_STRIKES, Model,
+from host import (BCMD_DONE, BCMD_PUSH, BOUND, CTRL, IRQ_ENABLE, IRQ_STATUS, PRM_STATE, PRM_STRIKE, PRM_WRITE,
+                  SCMD_DONE, SCMD_PUSH, STALE, STATUS, Host, book_cnt, book_state, exact_call, feed_cnt)
+from qlb_model import (ADD, ASK, BID, BOOK_FULL, CLEAR, DELETE, EXECUTE, MODIFY, NUM_BOOKS, NUM_STRIKES, Model,
                        fold0, fold1)
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
@@ -35,6 +35,7 @@ class Case:
         self.emitting = set()
         self.chained = set()
         self.tag = 0
+        self.since_event = [math.inf] * 4  # stimulus cycles since each feed's last event
 
     def line(self, text):
         self.stim.append(text)
@@ -49,6 +50,10 @@ class Case:
     # HOST LINES
 
     def write(self, addr, data):
+        # An immediate command can ride with an event still in the book pipeline, so the
+        # model's choice of event holds only after the wait the interface note gives.
+        if addr in (BCMD_PUSH, SCMD_PUSH) and data >> (2 if addr == BCMD_PUSH else 3) & 1:
+            assert self.since_event[data >> 4 & 3] >= 40, f'{self.name}: immediate command too soon after an event'
         resp = self.model.write(addr, data)
         self.line(f'W {addr:x} {data & 0xFFFFFFFF:x} {resp}')
         return resp
@@ -62,6 +67,7 @@ class Case:
 
     def quiet(self):
         self.line('Q')
+        self.since_event = [math.inf] * 4
         self.settle()
 
     def backpressure(self, lvl, dlt):
@@ -86,6 +92,7 @@ class Case:
         self.settled = True
         self.last_refresh = {}
         self.waiting = {}
+        self.since_event = [math.inf] * 4
 
     # EVENTS
 
@@ -97,6 +104,7 @@ class Case:
             self.line(f'L {seq} {latency[0]} {latency[1]}')
         self.line(f'E {gap} {feed} {etype} {side} {instr:x} {seq} {order_id:x} {price} {qty}')
         self.pass_idle(gap)
+        self.since_event[feed] = 0
         beats, refreshes, active, removed = self.model.event(feed, etype, side, instr, seq, order_id, price, qty)
         self.lvl += [' '.join(str(v) for v in beat) for beat in beats]
         self.slot += 1
@@ -125,6 +133,7 @@ class Case:
     # DELTA BOOKKEEPING
 
     def pass_idle(self, cycles):
+        self.since_event = [since + cycles for since in self.since_event]
         self.quiet_cycles += cycles
         if self.quiet_cycles >= SETTLE and self.dlt_ready == 100:
             self.settle()
@@ -560,7 +569,7 @@ def case_errors():
     case.host.stale_clear(0, 0, 0xA1, seq=seq)
     case.host.add_instrument(0, 1, 0x999, 0, 0xA2, seq=seq + 1)
     case.host.remove_instrument(0, 2, 0xA3, seq=seq + 2)
-    case.host.slide(0, 1, 0xA4, 64, seq=seq + 3)
+    case.host.slide(0, 1, 0xA4, 100, seq=seq + 3)
     case.host.stale_clear(0, 5, 0xA5, seq=seq + 4)
     case.host.stale_clear(1, 2, 0xA6, seq=case.next_seq[1] + 20)
     case.host.stale_clear(1, 6, 0xA7, seq=case.next_seq[1] + 20)
@@ -1425,18 +1434,801 @@ def case_mid_sweep():
     read_book_registers(case, [0], [feed])
     return case
 
+
+# FULL ORDER TABLE
+
+class SteadyBook:
+    """Traffic that keeps a fixed set of live orders, so a full table never refuses it."""
+
+    def __init__(self, case, rng, instr, centre, first_id, feed=0):
+        self.case, self.rng, self.instr, self.feed = case, rng, instr, feed
+        self.centre = centre
+        self.orders = {}  # order ID -> [side, price, qty]
+        self.best = []
+        self.deep = []
+        self.next_id = first_id
+
+    def place(self, count):
+        self.best = [self.add(BID, self.centre - 2), self.add(ASK, self.centre + 2)]
+        for n in range(count):
+            side = n & 1
+            depth = self.rng.randrange(5, 60)
+            self.deep.append(self.add(side, self.centre - depth if side == BID else self.centre + depth))
+
+    def add(self, side, price):
+        order_id = self.next_id
+        self.next_id += 1
+        qty = self.rng.randrange(2, 300)
+        self.orders[order_id] = [side, price, qty]
+        self.case.add(self.instr, side, order_id, price, qty, feed=self.feed)
+        return order_id
+
+    def modify(self, order_id, price, qty, gap):
+        self.orders[order_id][1:] = [price, qty]
+        self.case.modify(self.instr, order_id, price, qty, feed=self.feed, gap=gap)
+
+    def step(self, gap=1):
+        rng = self.rng
+        roll = rng.random()
+        if roll < 0.15:
+            side = rng.randrange(2)
+            order_id = self.best[side]
+            prices = range(self.centre - 4, self.centre) if side == BID else range(self.centre + 1, self.centre + 5)
+            price = rng.choice([p for p in prices if p != self.orders[order_id][1]])
+            self.modify(order_id, price, self.orders[order_id][2], gap)
+            return
+        order_id = rng.choice(self.deep)
+        side, price, qty = self.orders[order_id]
+        if roll < 0.55:
+            self.modify(order_id, price, rng.randrange(2, 300), gap)
+        elif roll < 0.8:
+            depth = rng.randrange(5, 60)
+            self.modify(order_id, self.centre - depth if side == BID else self.centre + depth, qty, gap)
+        elif qty > 1:
+            taken = rng.randrange(1, qty)
+            self.orders[order_id][2] = qty - taken
+            self.case.execute(self.instr, order_id, taken, feed=self.feed, gap=gap)
+        else:
+            self.modify(order_id, price, rng.randrange(2, 300), gap)
+
+
+class FillBook:
+    """The book that fills the order table, with its live orders kept for random deletes."""
+
+    def __init__(self, case, rng, instr, book, base, centre):
+        self.case, self.rng, self.instr, self.book = case, rng, instr, book
+        self.base, self.centre = base, centre
+        self.live = []
+        self.position = {}
+        self.best = []
+
+    def placed(self, order_id):
+        return (self.book, order_id) in self.case.model.table.live
+
+    def refused(self):
+        return self.case.model.book_cnt[self.book][BOOK_FULL]
+
+    def keep(self, order_id):
+        self.position[order_id] = len(self.live)
+        self.live.append(order_id)
+
+    def drop(self, order_id):
+        index = self.position.pop(order_id)
+        last = self.live.pop()
+        if last != order_id:
+            self.live[index] = last
+            self.position[last] = index
+
+    def price(self, side):
+        rng = self.rng
+        if rng.random() < 0.01:
+            return self.base - 1 - rng.randrange(500) if side == BID else self.base + 4096 + rng.randrange(500)
+        if side == BID:
+            return rng.randrange(self.centre - 400, self.centre - 10)
+        return rng.randrange(self.centre + 20, self.centre + 410)
+
+    def add(self, order_id, side=None, price=None, gap=1):
+        side = self.rng.randrange(2) if side is None else side
+        price = self.price(side) if price is None else price
+        known = self.placed(order_id)
+        self.case.add(self.instr, side, order_id, price, self.rng.randrange(1, 1000), gap=gap)
+        if not known and self.placed(order_id):
+            self.keep(order_id)
+            return True
+        return False
+
+    def open(self, bid_id, ask_id):
+        self.best = [bid_id, ask_id]
+        self.add(bid_id, BID, self.centre)
+        self.add(ask_id, ASK, self.centre + 10)
+
+    def delete(self, order_id, gap=1):
+        self.case.delete(self.instr, order_id, gap=gap)
+        self.drop(order_id)
+
+    def touch(self, gap=1):
+        """Modifies or partly executes a random live order, which can sit in the CAM."""
+        order_id = self.rng.choice(self.live)
+        if order_id in self.best:
+            return
+        side, price, qty = self.case.model.table.live[(self.book, order_id)][3:6]
+        if qty > 1 and self.rng.random() < 0.5:
+            self.case.execute(self.instr, order_id, self.rng.randrange(1, qty), gap=gap)
+        else:
+            self.case.modify(self.instr, order_id, self.price(side), self.rng.randrange(1, 1000), gap=gap)
+
+    def move_mid(self, gap=1):
+        side = self.rng.randrange(2)
+        order_id = self.best[side]
+        entry = self.case.model.table.live[(self.book, order_id)]
+        prices = range(self.centre, self.centre + 5) if side == BID else range(self.centre + 6, self.centre + 11)
+        self.case.modify(self.instr, order_id, self.rng.choice([p for p in prices if p != entry[4]]), entry[5], gap=gap)
+
+    def clear(self):
+        self.case.clear(self.instr)
+        self.live, self.position = [], {}
+
+
+def full_setup(case, rng, fill_base, centre):
+    """Book 0 fills the table, book 1 trades beside it on the same feed, both with chains."""
+    fill_instr, steady_instr = 0xF10, 0xF11
+    bind(case, [(0, 0, fill_instr, fill_base), (0, 1, steady_instr, 8192)])
+    fill = FillBook(case, rng, fill_instr, 0, fill_base, centre)
+    steady = SteadyBook(case, rng, steady_instr, 10000, 1 << 60)
+    return fill, steady
+
+
+def full_chains(case, rng, fill, steady):
+    chain(case, 0, 0, near_sources(rng, range(0, 16), 2 * fill.centre + 10), unsub_filler(case, 0))
+    chain(case, 0, 1, near_sources(rng, range(32, 48), 2 * steady.centre), unsub_filler(case, 0))
+    case.idle(SETTLE)
+
+
+def full_traffic(case, fill, steady, slot, mid_rate=0.004):
+    """Every eighth slot goes to the steady book, and some of the others move the filling book's mid."""
+    if slot % 8 == 7:
+        steady.step()
+        return True
+    if fill.rng.random() < mid_rate:
+        fill.move_mid()
+        return True
+    return False
+
+
+def case_full_random():
+    case = Case('full_random')
+    rng = random.Random(6556)
+    fill, steady = full_setup(case, rng, 8192, 10000)
+    fill.open(rng.getrandbits(64), rng.getrandbits(64))
+    steady.place(40)
+    case.quiet()
+    full_chains(case, rng, fill, steady)
+
+    case.note('fill with random IDs until the first FULL')
+    case.rate_check(True)
+    slot = 0
+    while not fill.refused():
+        if not full_traffic(case, fill, steady, slot):
+            fill.add(rng.getrandbits(64))
+        slot += 1
+    placed_at_full = len(case.model.table.live)
+    case.note(f'first FULL with {placed_at_full} live orders')
+
+    case.note('adds past the first FULL, a stale clear in between')
+    for n in range(4000):
+        if n == 2000:
+            case.host.stale_clear(0, 0, case.next_tag(), seq=case.next_seq[0] + 8)
+        if not full_traffic(case, fill, steady, slot, 0.02):
+            fill.add(rng.getrandbits(64))
+        slot += 1
+    case.quiet()
+    read_book_registers(case, [0, 1], [0])
+
+    case.note('delete and add across the whole table')
+    order = [k for k in fill.live if k not in fill.best]
+    rng.shuffle(order)
+    for n, order_id in enumerate(order):
+        if n % 10000 == 5000:
+            case.host.stale_clear(0, 0, case.next_tag(), seq=case.next_seq[0] + 8)
+        fill.delete(order_id)
+        slot += 1
+        while full_traffic(case, fill, steady, slot):
+            slot += 1
+        if n % 8 == 3:
+            fill.touch()
+            slot += 1
+        fill.add(rng.getrandbits(64))
+        slot += 1
+    case.rate_check(False)
+    case.quiet()
+    assert case.model.book_cnt[0][BOOK_FULL] > 1000, f'{case.name}: only {case.model.book_cnt[0][BOOK_FULL]} FULL'
+    assert not any(case.model.book_cnt[1]) and not case.model.books[1].stale
+    read_book_registers(case, [0, 1], [0])
+    case.read(IRQ_STATUS)
+    return case
+
+
+def case_full_sequential():
+    case = Case('full_sequential')
+    rng = random.Random(65568)
+    total = 65568
+    fill, steady = full_setup(case, rng, 8192, 10000)
+    steady.next_id = total - 42
+    fill.open(0, 1)
+    steady.place(40)
+    case.quiet()
+    full_chains(case, rng, fill, steady)
+
+    def refill(first):
+        """Adds IDs from first on until the first refused add, returns the live orders at that point."""
+        slot = 0
+        order_id = first
+        refusals = fill.refused()
+        while fill.refused() == refusals:
+            if not full_traffic(case, fill, steady, slot):
+                assert fill.add(order_id) or fill.refused() > refusals, f'{case.name}: {order_id} not placed'
+                order_id += 1
+            slot += 1
+        return len(case.model.table.live), order_id
+
+    case.note('fill with sequential IDs')
+    case.rate_check(True)
+    live, next_id = refill(2)
+    assert live == total, f'{case.name}: {live} live orders at the first FULL'
+    for n in range(200):
+        if not full_traffic(case, fill, steady, n):
+            fill.add(next_id + n)
+    case.quiet()
+    read_book_registers(case, [0, 1], [0])
+
+    case.note('clear the full book and refill it at once')
+    fill.clear()
+    fill.open(0, 1)
+    live, next_id = refill(2)
+    assert live == total, f'{case.name}: {live} live orders at the second FULL'
+    for n in range(200):
+        if not full_traffic(case, fill, steady, n):
+            fill.add(rng.randrange(total))
+
+    case.note('delete and add again across the table')
+    order = [k for k in fill.live if k not in fill.best]
+    rng.shuffle(order)
+    slot = 0
+    for n, order_id in enumerate(order[:6000]):
+        fill.delete(order_id)
+        slot += 1
+        while full_traffic(case, fill, steady, slot):
+            slot += 1
+        fill.add(order_id if n % 2 else order_id + total)
+        slot += 1
+
+    case.note('second clear, then adds in random sets while the walk runs')
+    fill.clear()
+    fill.open(0, 1)
+    for n in range(16000):
+        if not full_traffic(case, fill, steady, n):
+            fill.add(rng.getrandbits(40))
+    order = [k for k in fill.live if k not in fill.best]
+    rng.shuffle(order)
+    for n, order_id in enumerate(order[:4000]):
+        fill.delete(order_id)
+        if n % 4 == 0:
+            fill.touch()
+    case.rate_check(False)
+    case.quiet()
+    assert not any(case.model.book_cnt[1]) and not case.model.books[1].stale
+    read_book_registers(case, [0, 1], [0])
+    case.read(IRQ_STATUS)
+    return case
+
+
+# REVIEWED HAZARDS
+
+def advance(case, feed, seq):
+    """Unsubscribed filler events until the feed's next sequence is seq."""
+    assert case.next_seq[feed] <= seq, f'{case.name}: feed {feed} is already past {seq}'
+    while case.next_seq[feed] < seq:
+        unsub_filler(case, feed)()
+
+
+def case_review_best_cancel():
+    case = Case('review_best_cancel')
+    rng = random.Random(2101)
+    a, b, c, d = 0xB10, 0xB11, 0xB12, 0xB13
+    bind(case, [(0, 0, a, 0), (0, 1, b, 0), (0, 2, c, 4992), (0, 3, d, 6144)])
+    book_orders = {a: {}, b: {}, c: {}, d: {}}
+
+    def place(instr, side, price, order_id):
+        book_orders[instr][price] = order_id
+        case.add(instr, side, order_id, price, 5 + price % 7)
+
+    def remove(instr, price, gap=1):
+        case.delete(instr, book_orders[instr].pop(price), gap=gap)
+
+    for price in (100, 99, 40):
+        place(a, BID, price, 0x100 + price)
+    place(a, ASK, 110, 0x1AA)
+    place(a, ASK, 111, 0x1AB)
+    place(a, ASK, 190, 0x1AC)
+    for price in (500, 499, 420):
+        place(b, BID, price, 0x500 + price)
+    place(b, ASK, 510, 0x5AA)
+    place(b, ASK, 511, 0x5AB)
+    place(b, ASK, 600, 0x5AC)
+    for price in (8200, 8195, 8150, 5000):
+        place(c, BID, price, 0xC000 + price)
+    for price in (8210, 8300, 9000):
+        place(c, ASK, price, 0xC000 + price)
+    for price in (8250, 8199, 8191, 6200):
+        place(d, BID, price, 0xD000 + price)
+    for price in (8260, 8290, 10200):
+        place(d, ASK, price, 0xD000 + price)
+    case.quiet()
+    chain(case, 0, 0, near_sources(rng, range(0, 16), 210), unsub_filler(case, 0))
+    chain(case, 0, 1, near_sources(rng, range(16, 32), 1010), unsub_filler(case, 0))
+    chain(case, 0, 2, near_sources(rng, range(32, 48), 16410), unsub_filler(case, 0))
+    chain(case, 0, 3, near_sources(rng, range(48, 64), 16510), unsub_filler(case, 0))
+    case.idle(SETTLE)
+    serial = [0x2000]
+
+    def restore(instr, side, prices):
+        for price in prices:
+            serial[0] += 1
+            place(instr, side, price, serial[0])
+        case.idle(SETTLE)
+
+    for gap in (1, 0):
+        case.note(f'book 0 bid 100 then book 1 bid 500, gap {gap}')
+        remove(a, 100, gap)
+        remove(b, 500, gap)
+        case.idle(SETTLE)
+        restore(a, BID, [100])
+        restore(b, BID, [500])
+
+        case.note(f'book 0 bids 100 and 99, next best in another leaf word, gap {gap}')
+        remove(a, 100, gap)
+        remove(a, 99, gap)
+        case.idle(SETTLE)
+        restore(a, BID, [99, 100])
+
+        case.note(f'book 1 bid 500 then book 0 bid 100, gap {gap}')
+        remove(b, 500, gap)
+        remove(a, 100, gap)
+        case.idle(SETTLE)
+        restore(a, BID, [100])
+        restore(b, BID, [500])
+
+        case.note(f'both books, both bids, gap {gap}')
+        remove(a, 100, gap)
+        remove(b, 500, gap)
+        remove(a, 99, gap)
+        remove(b, 499, gap)
+        case.idle(SETTLE)
+        restore(a, BID, [99, 100])
+        restore(b, BID, [499, 500])
+
+        case.note(f'asks, book 0 then book 1, gap {gap}')
+        remove(a, 110, gap)
+        remove(b, 510, gap)
+        case.idle(SETTLE)
+        remove(a, 111, gap)
+        remove(b, 511, gap)
+        case.idle(SETTLE)
+        restore(a, ASK, [111, 110])
+        restore(b, ASK, [511, 510])
+
+        case.note(f'book 0 empties a level while book 1 adds a better bid, gap {gap}')
+        remove(a, 100, gap)
+        serial[0] += 1
+        case.add(b, BID, serial[0], 505, 3, gap=gap)
+        book_orders[b][505] = serial[0]
+        case.idle(SETTLE)
+        remove(b, 505)
+        case.idle(SETTLE)
+        restore(a, BID, [100])
+
+        case.note(f'book 0 empties its best while book 1 moves its best bid down, gap {gap}')
+        remove(a, 100, gap)
+        moved = book_orders[b].pop(500)
+        case.modify(b, moved, 450, 4, gap=gap)
+        book_orders[b][450] = moved
+        case.idle(SETTLE)
+        remove(b, 450)
+        restore(a, BID, [100])
+        restore(b, BID, [500])
+
+        case.note(f'book 0 empties its best while book 1 moves a deep bid to the top, gap {gap}')
+        remove(a, 100, gap)
+        moved = book_orders[b].pop(420)
+        case.modify(b, moved, 503, 4, gap=gap)
+        book_orders[b][503] = moved
+        case.idle(SETTLE)
+        remove(b, 503)
+        restore(a, BID, [100])
+        restore(b, BID, [420])
+
+        case.note(f'book 0 empties its best, then book 1 is cleared, gap {gap}')
+        remove(a, 100, gap)
+        case.clear(b, gap=gap)
+        case.idle(SETTLE)
+        cleared = sorted(book_orders[b].items())
+        book_orders[b] = {}
+        for price, _ in cleared:
+            restore(b, BID if price < 505 else ASK, [price])
+        restore(a, BID, [100])
+
+        case.note(f'windows that wrap the ladder, next bests across the wrap, gap {gap}')
+        remove(c, 8200, gap)
+        remove(d, 8250, gap)
+        case.idle(SETTLE)
+        remove(c, 8195, gap)
+        remove(d, 8199, gap)
+        case.idle(SETTLE)
+        remove(c, 8210, gap)
+        remove(d, 8260, gap)
+        case.idle(SETTLE)
+        restore(c, BID, [8195, 8200])
+        restore(c, ASK, [8210])
+        restore(d, BID, [8199, 8250])
+        restore(d, ASK, [8260])
+
+        case.note(f'four books back to back, gap {gap}')
+        remove(a, 100, gap)
+        remove(b, 500, gap)
+        remove(c, 8200, gap)
+        remove(d, 8250, gap)
+        case.idle(SETTLE)
+        restore(a, BID, [100])
+        restore(b, BID, [500])
+        restore(c, BID, [8200])
+        restore(d, BID, [8250])
+    return case
+
+
+def block_skip_sources(lo, step, width, count):
+    """Strikes whose off-rail mids run from lo + step * k to lo + step * k + width (half ticks)."""
+    sources = {}
+    for k in range(count):
+        low = lo + step * k
+        high = low + width
+        vol = math.log(high / low) / 12
+        sources[k] = ((low * high) ** 0.5, vol / 0.5, 0.25, 0.0)
+    return sources
+
+
+def case_review_block_skip():
+    case = Case('review_block_skip')
+    a = 0xB20
+    bind(case, [(0, 0, a, 8192)])
+    case.add(a, BID, 1, 8795, 5)
+    case.add(a, ASK, 2, 8805, 5)
+    case.quiet()
+    sources = block_skip_sources(18000, 100, 1500, 16)
+    sources.update({16 + k: s for k, s in block_skip_sources(18050, 100, 1450, 16).items()})
+    sources.update({32 + k: s for k, s in block_skip_sources(18000, 100, 700, 8).items()})
+    sources.update({40 + k: s for k, s in block_skip_sources(20100, 50, 500, 8).items()})
+    chain(case, 0, 0, sources, unsub_filler(case, 0))
+    case.idle(SETTLE)
+    book = case.model.books[0]
+    calls = lambda: {case.model.strikes[k].last for k in book.chain}
+    assert calls() == {0}, f'{case.name}: not every call delta starts at 0'
+
+    case.note('ask side empties, the book recovers with a mid of 10800 ticks')
+    case.delete(a, 2)
+    case.idle(SETTLE)
+    case.modify(a, 1, 10795, 5)
+    case.idle(SETTLE)
+    case.add(a, ASK, 3, 10805, 5, latency=(40, 170))
+    case.idle(SETTLE)
+    assert calls() == {32767}, f'{case.name}: not every call delta at 1'
+
+    case.note('bid side empties, the book recovers with a mid of 8800 ticks')
+    case.delete(a, 1)
+    case.idle(SETTLE)
+    case.modify(a, 3, 8805, 5)
+    case.idle(SETTLE)
+    case.add(a, BID, 4, 8795, 5, latency=(40, 170))
+    case.idle(SETTLE)
+    assert calls() == {0}
+
+    case.note('two-sided jumps across every window')
+    case.modify(a, 3, 12285, 5, latency=(40, 170))
+    case.idle(SETTLE)
+    assert calls() == {32767}
+    case.modify(a, 3, 8805, 5, latency=(40, 170))
+    case.idle(SETTLE)
+    assert calls() == {0}
+    case.modify(a, 3, 12285, 5, gap=1)
+    case.modify(a, 3, 12280, 5, gap=1)
+    case.idle(SETTLE)
+    assert calls() == {32767}
+    case.modify(a, 3, 8805, 5, gap=1)
+    case.modify(a, 3, 8806, 5, gap=1)
+    case.idle(SETTLE)
+    assert calls() == {0}
+
+    case.note('a block with strikes on both rails, mid between them, then jumps')
+    mixed = range(32, 48)
+    case.modify(a, 3, 10955, 5)
+    case.idle(SETTLE)
+    assert [case.model.strikes[k].last for k in mixed] == [32767] * 8 + [0] * 8
+    case.modify(a, 3, 8805, 5, latency=(40, 170))
+    case.idle(SETTLE)
+    assert calls() == {0}
+    case.modify(a, 3, 10955, 5)
+    case.idle(SETTLE)
+    case.modify(a, 3, 12285, 5, latency=(40, 170))
+    case.idle(SETTLE)
+    assert calls() == {32767}
+    case.modify(a, 3, 10955, 5)
+    case.idle(SETTLE)
+    assert [case.model.strikes[k].last for k in mixed] == [32767] * 8 + [0] * 8
+    return case
+
+
+def case_review_gap_stale():
+    case = Case('review_gap_stale')
+    rng = random.Random(2303)
+    a, b, c = 0xB30, 0xB31, 0xB32
+    # Stamps name no feed, so feed 1 counts in a range of its own.
+    case.next_seq[1] = 1 << 20
+    bind(case, [(0, 0, a, 8192), (0, 1, b, 8192), (1, 2, c, 8192)])
+    case.add(a, BID, 1, 9995, 5)
+    case.add(a, ASK, 2, 10005, 5)
+    case.add(b, BID, 1, 9990, 5)
+    case.add(b, ASK, 2, 10010, 5)
+    case.add(c, BID, 1, 9990, 5, feed=1)
+    case.add(c, ASK, 2, 10010, 5, feed=1)
+    case.quiet()
+    sources_a = near_sources(rng, range(0, 16), 20000)
+    sources_b = near_sources(rng, range(256, 512), 20000)
+    chain(case, 0, 0, sources_a, unsub_filler(case, 0))
+    chain(case, 0, 1, sources_b, unsub_filler(case, 0))
+    chain(case, 1, 2, near_sources(rng, range(640, 656), 20000), unsub_filler(case, 1))
+    case.idle(SETTLE)
+    ask_b = [10010]
+    bid_c = [9990]
+
+    def move_b(gap=1, **kw):
+        ask_b[0] = 10008 + (ask_b[0] - 10007) % 6
+        return case.modify(b, 2, ask_b[0], 5, gap=gap, **kw)
+
+    def move_c(gap=1, **kw):
+        bid_c[0] = 9988 + (bid_c[0] - 9987) % 6
+        return case.modify(c, 1, bid_c[0], 5, feed=1, gap=gap, **kw)
+
+    sections = ((0, 100, 'book 0', 2), (1, 200, 'an unsubscribed instrument', 2), (2, 300, 'book 0', 40),
+                (3, 400, 'an unsubscribed instrument', 60))
+    for section, start, gap_event, delay in sections:
+        case.note(f'gap {delay} cycles after {start} on {gap_event}, book 1 refreshing')
+        bank = case.model.books[1].bank
+        for k, (strike, sigma, expiry, rate) in sources_b.items():
+            assert case.host.stage(k, bank ^ 1, (strike, sigma * (1.3 if section == 0 else 0.8), expiry, rate)) == 0
+        advance(case, 0, start)
+        case.host.bank_swap(0, 1, case.next_tag(), seq=start + 6)
+        running = move_b()
+        jump = start + 5
+        if section % 2 == 0:
+            case.ev(ADD, BID, a, 0x300 + section, 9000, 1, seq=jump, gap=delay - 1)
+        else:
+            case.ev(ADD, BID, 0xDEAD, 1, 1, 1, seq=jump, gap=delay - 1)
+        # The stale flag reaches the scheduler as many cycles after the mid as the gap beat
+        # follows its beat. The scan may start anywhere in the chain, so the stopped refresh
+        # is bounded by count, two strikes a cycle with 16 cycles to spare.
+        case.dlt.append(f'C {running} {2 * (delay + 16)}')
+        assert case.model.books[1].stale and case.model.books[0].stale
+        if delay > 2:
+            case.idle(200)
+        move_b()
+        move_c()
+        for _ in range(6):
+            move_b(gap=rng.randrange(1, 30))
+            move_c(gap=rng.randrange(1, 30))
+        assert not case.model.books[2].stale
+        case.idle(SETTLE)
+        move_c(latency=(40, 170))
+        case.idle(SETTLE)
+        case.read(STALE)
+        case.read(feed_cnt(0, 0))
+        case.read(book_state(1))
+        move_b()
+        case.idle(SETTLE)
+
+        case.note('stale clear of book 1, then of book 0')
+        case.host.stale_clear(0, 1, case.next_tag(), seq=case.next_seq[0])
+        unsub_filler(case, 0)()
+        case.idle(SETTLE)
+        move_b(latency=(40, 170))
+        case.idle(SETTLE)
+        case.host.stale_clear(0, 0, case.next_tag(), seq=case.next_seq[0])
+        unsub_filler(case, 0)()
+        case.idle(SETTLE)
+        case.modify(a, 2, 10004 - section, 5)
+        case.idle(SETTLE)
+        case.read(STALE)
+        case.read(book_state(1))
+    return case
+
+
+def case_review_rail_overwrite():
+    case = Case('review_rail_overwrite')
+    a = 0xB40
+    bind(case, [(0, 0, a, 0)])
+    case.add(a, BID, 1, 989, 5)
+    case.add(a, ASK, 2, 990, 5)
+    case.quiet()
+    narrow = (2000.0, 0.04, 0.25, 0.0)
+    wide = (2000.0, 2.0, 0.25, 0.0)
+    chain(case, 0, 0, {0: narrow, 1: narrow, 2: wide, 3: wide}, unsub_filler(case, 0))
+    case.idle(SETTLE)
+    strikes = case.model.strikes
+    assert 9000 < strikes[0].last < 10500, f'{case.name}: strike 0 starts at {strikes[0].last}'
+
+    for first in (2, 4, 6, 8, 10):
+        for second in (5, 7, 9, 11, 13, 15, 17, 19):
+            case.note(f'below, inside after {first} cycles, below again after {second}')
+            case.modify(a, 1, 710, 5)
+            assert strikes[0].last == 0
+            case.modify(a, 2, 1280, 5, gap=first - 1)
+            assert strikes[0].last not in (0, 32767)
+            case.modify(a, 2, 980, 5, gap=second - 1)
+            assert strikes[0].last == 0
+            case.idle(SETTLE)
+            case.modify(a, 2, 970, 5)
+            case.idle(SETTLE)
+            case.modify(a, 1, 989, 5)
+            case.modify(a, 2, 990, 5)
+            case.idle(SETTLE)
+
+    case.note('the same with the delta port backpressured')
+    for first, second in ((2, 9), (6, 9), (6, 13), (8, 15)):
+        case.backpressure(100, 40)
+        case.modify(a, 1, 710, 5)
+        case.modify(a, 2, 1280, 5, gap=first - 1)
+        case.modify(a, 2, 980, 5, gap=second - 1)
+        case.backpressure(100, 100)
+        case.quiet()
+        case.modify(a, 2, 970, 5)
+        case.idle(SETTLE)
+        case.modify(a, 1, 989, 5)
+        case.modify(a, 2, 990, 5)
+        case.idle(SETTLE)
+    case.modify(a, 1, 710, 5)
+    case.modify(a, 2, 1280, 5, gap=5)
+    case.modify(a, 2, 980, 5, gap=8)
+    case.idle(SETTLE)
+    assert strikes[0].last == 0 and strikes[1].last == 0
+    return case
+
+
+def case_review_old_stamp():
+    case = Case('review_old_stamp')
+    rng = random.Random(2606)
+    a = 0xB60
+    bind(case, [(0, 0, a, 8192)])
+    case.add(a, BID, 1, 9995, 5)
+    case.add(a, ASK, 2, 10005, 5)
+    case.quiet()
+    sources = near_sources(rng, range(256), 20000)
+    chain(case, 0, 0, sources, unsub_filler(case, 0))
+    case.idle(SETTLE)
+    variants = [(100, 95, None), (200, 200, None), (300, 295, 295), (400, 400, 400)]
+    for applied, late, named in variants:
+        case.note(f'applied {applied}, swap {"named " + str(named) if named else "immediate"}, late beat {late}')
+        bank = case.model.books[0].bank
+        scale = rng.uniform(0.6, 1.5)
+        for k, (strike, sigma, expiry, rate) in sources.items():
+            assert case.host.stage(k, bank ^ 1, (strike, sigma * scale, expiry, rate)) == 0
+        advance(case, 0, applied)
+        case.modify(a, 2, 10005 + applied // 100, 5)
+        case.idle(40)
+        assert case.host.bank_swap(0, 0, case.next_tag(), seq=named) == 0
+        case.ev(ADD, BID, a, 0x400 + applied, 9990, 3, seq=late)
+        case.add(a, BID, 0x500 + applied, 9000, 1)
+        case.idle(SETTLE)
+        case.read(SCMD_DONE)
+        case.read(book_state(0))
+        case.read(feed_cnt(0, 1))
+        case.modify(a, 1, 9995 - applied // 100, 5, latency=(40, 170))
+        case.idle(SETTLE)
+    return case
+
+
+def case_review_triple_dispatch():
+    case = Case('review_triple_dispatch')
+    rng = random.Random(2404)
+    a = 0xB70
+    bind(case, [(0, 0, a, 0)])
+    case.add(a, BID, 1, 1999, 5)
+    case.add(a, ASK, 2, 2001, 5)
+    case.quiet()
+    sources = near_sources(rng, range(32), 4000)
+    chain(case, 0, 0, sources, unsub_filler(case, 0))
+    case.idle(SETTLE)
+    host = case.host
+    tag = case.next_tag
+
+    def block_readd(seq):
+        host.remove_block(0, 0, 0, tag(), seq=seq + 1)
+        host.add_block(0, 0, 0, 0xFFFF, tag(), seq=seq + 2)
+
+    def strike_readd(seq):
+        host.remove_strike(0, 0, 4, tag(), seq=seq + 1)
+        host.add_strike(0, 0, 4, tag(), seq=seq + 2)
+
+    def strike_again(seq):
+        host.add_strike(0, 0, 5, tag(), seq=seq + 1)
+        host.add_strike(0, 0, 6, tag(), seq=seq + 2)
+
+    def block_again(seq):
+        host.add_block(0, 0, 1, 0xFFFF, tag(), seq=seq + 1)
+        host.remove_strike(0, 0, 17, tag(), seq=seq + 2)
+
+    def move_mids(gap):
+        """Four mid changes in consecutive slots, each moving one side."""
+        bid = 1999
+        for new_bid, new_ask in ((1998, 2001), (1998, 2004), (1997, 2004), (1997, 2006)):
+            if new_bid != bid:
+                case.modify(a, 1, new_bid, 5, gap=gap)
+            else:
+                case.modify(a, 2, new_ask, 5, gap=gap)
+            bid = new_bid
+
+    for name, commands in (('block removed and added', block_readd), ('strike removed and added', strike_readd),
+                           ('strikes added while in the chain', strike_again),
+                           ('block added while in the chain', block_again)):
+        for gap in (1, 0):
+            case.note(f'{name}, four mids, gap {gap}')
+            commands(case.next_seq[0])
+            move_mids(gap)
+            case.idle(SETTLE)
+            case.modify(a, 2, 2002, 5)
+            case.idle(SETTLE)
+            case.modify(a, 1, 1999, 5)
+            case.modify(a, 2, 2001, 5)
+            case.idle(SETTLE)
+            if commands is block_again:
+                host.add_strike(0, 0, 17, tag(), seq=case.next_seq[0])
+                unsub_filler(case, 0)()
+                case.idle(SETTLE)
+
+    case.note('block removed and added with the delta port backpressured')
+    for percent in (60, 30):
+        case.backpressure(100, percent)
+        block_readd(case.next_seq[0])
+        move_mids(1)
+        case.backpressure(100, 100)
+        case.quiet()
+        case.modify(a, 2, 2002, 5)
+        case.idle(SETTLE)
+        case.modify(a, 1, 1999, 5)
+        case.modify(a, 2, 2001, 5)
+        case.idle(SETTLE)
+    return case
+
+
 CASES = [case_basic, case_random_books, case_forwarding, case_errors, case_deltas, case_corners, case_dr1,
          case_dr2, case_dr3, case_dr4, case_dr5, case_dr6, case_dr9, case_dr13, case_reset, case_bank_swap,
          case_restarts, case_unbalanced_chain, case_reconfig_load, case_swap_midrefresh, case_registers,
-         case_mid_sweep]
+         case_mid_sweep, case_full_random, case_full_sequential, case_review_best_cancel, case_review_block_skip,
+         case_review_gap_stale, case_review_rail_overwrite, case_review_old_stamp, case_review_triple_dispatch]
+
+
+def build(make):
+    case = make()
+    events, beats, deltas = case.finish()
+    return f'{case.name:22s} {events:5d} events {beats:6d} level beats {deltas:6d} delta lines'
 
 
 def main():
+    import multiprocessing
+
     import gen_slide_cases
-    for make in CASES + gen_slide_cases.SLIDE_CASES:
-        case = make()
-        events, beats, deltas = case.finish()
-        print(f'{case.name:22s} {events:5d} events {beats:6d} level beats {deltas:6d} delta lines')
+    makers = CASES + gen_slide_cases.SLIDE_CASES
+    # Cases are independent and seeded on their own, so they are built in parallel
+    with multiprocessing.Pool() as pool:
+        for line in pool.imap(build, makers):
+            print(line, flush=True)
 
 
 if __name__ == '__main__':

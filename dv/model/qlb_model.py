@@ -16,8 +16,8 @@ MASK64 = (1 << 64) - 1
 ADD, MODIFY, DELETE, EXECUTE, CLEAR = range(5)
 BID, ASK = 0, 1
 
-REC_NONE, REC_LEVEL, REC_CLEAR, REC_CMD = 0, 1, 2, 3
-ST_OK, ST_BOUND, ST_UNBOUND, ST_SLIDE_ARG, ST_OWNER = 0, 1, 2, 5, 6
+REC_NONE, REC_LEVEL, REC_CLEAR, REC_CMD, REC_SNAPSHOT, REC_SLIDE = range(6)
+ST_OK, ST_BOUND, ST_UNBOUND, ST_SLIDE_BEST, ST_SLIDE_BUSY, ST_SLIDE_ARG, ST_OWNER = range(7)
 
 BCMD_ADD, BCMD_REMOVE, BCMD_SLIDE, BCMD_STALE_CLEAR = range(4)
 SCMD_SWAP, SCMD_ADD, SCMD_REMOVE, SCMD_ADD_BLOCK, SCMD_REMOVE_BLOCK = range(5)
@@ -25,9 +25,11 @@ SCMD_SWAP, SCMD_ADD, SCMD_REMOVE, SCMD_ADD_BLOCK, SCMD_REMOVE_BLOCK = range(5)
 FEED_GAP, FEED_OLD, FEED_UNSUB, FEED_BAD_TYPE = range(4)
 BOOK_UNKNOWN, BOOK_DUP_ADD, BOOK_FULL, BOOK_QTY, BOOK_CMD_REJ = range(5)
 
-IRQ_STALE, IRQ_GAP, IRQ_OLD, IRQ_UNSUB, IRQ_ORDER, IRQ_CMD_REJECT, IRQ_BCMD_DONE, IRQ_SCMD_DONE = range(8)
+IRQ_STALE, IRQ_GAP, IRQ_OLD, IRQ_UNSUB, IRQ_ORDER, IRQ_CMD_REJECT, IRQ_BCMD_DONE, IRQ_SCMD_DONE, \
+    IRQ_SLIDE_DONE = range(9)
 
-FLAG_STALE, FLAG_BID_EMPTY, FLAG_ASK_EMPTY, FLAG_LOCKED, FLAG_CROSSED = range(5)
+FLAG_STALE, FLAG_BID_EMPTY, FLAG_ASK_EMPTY, FLAG_LOCKED, FLAG_CROSSED, FLAG_BID_WINDOW, FLAG_ASK_WINDOW = range(7)
+GUARD_RESET = 16
 
 
 # HASH FOLDS
@@ -155,6 +157,8 @@ class Book:
         self.base = 0
         self.stale = False
         self.levels = [{}, {}]  # per side: price -> [qty, count]
+        self.depth = [{}, {}]  # per side, every price inside the window or not
+        self.slide = None
         self.epoch = 0
         self.gen = 0
         self.bank = 0
@@ -170,6 +174,9 @@ class Book:
         if not self.levels[side]:
             return None
         return max(self.levels[side]) if side == BID else min(self.levels[side])
+
+    def window_levels(self):
+        self.levels = [{p: v for p, v in self.depth[side].items() if self.in_window(p)} for side in (BID, ASK)]
 
     def flags(self):
         bid, ask = self.best(BID), self.best(ASK)
@@ -198,6 +205,54 @@ class Strike:
         self.shown = None  # last call value that may have left, kept through a removal
 
 
+class Slide:
+    """One accepted slide and the history of its entering levels on built sides."""
+
+    def __init__(self, index, feed, seq, old_base, shift):
+        self.book, self.feed, self.seq, self.shift = index, feed, seq, shift
+        self.base = old_base + shift
+        if shift > 0:
+            self.lo, self.hi = old_base + NUM_TICKS, self.base + NUM_TICKS
+        else:
+            self.lo, self.hi = self.base, old_base
+        self.market = BID if shift > 0 else ASK
+        self.built = [True, True]
+        self.history = {}  # (side, price) -> [(seq, qty, count)], state after each slot
+        self.end = None  # sequence of the clear or removal that ended it
+        self.done = False
+
+    def entering(self, side, price):
+        return self.built[side] and self.lo <= price < self.hi
+
+    def note(self, seq, side, price, qty, count):
+        entries = self.history.setdefault((side, price), [])
+        if entries and entries[-1][0] == seq:
+            entries[-1] = (seq, qty, count)
+        else:
+            entries.append((seq, qty, count))
+
+    def level_at(self, side, price, seq):
+        state = (0, 0)
+        for at, qty, count in self.history.get((side, price), []):
+            if at > seq:
+                break
+            state = (qty, count)
+        return state
+
+    def waiting(self, books):
+        """Sides that may report waiting: built, and the market side or a side with no live level
+        outside the entering range."""
+        book = books[self.book]
+        mask = 0
+        for side in (BID, ASK):
+            if not self.built[side]:
+                continue
+            outside = any(not self.lo <= p < self.hi for p in book.levels[side])
+            if side == self.market or not outside:
+                mask |= 1 << side
+        return mask
+
+
 # MODEL
 
 class Model:
@@ -224,6 +279,11 @@ class Model:
         self.scmd_done = 0
         self.regs = {}
         self.staged_source = None
+        self.slides = []  # accepted, in order, until complete or ended
+        self.started = []  # every slide accepted since the case writer last looked
+        self.slide_cnt = 0
+        self.guard = GUARD_RESET
+        self.seq_now = 0
 
     # COUNTERS AND IRQ
 
@@ -246,7 +306,7 @@ class Model:
 
     # HOST COMMAND PUSHES
 
-    def push_bcmd(self, kind, immediate, feed, book, tag, seq, instr, base):
+    def push_bcmd(self, kind, immediate, feed, book, tag, seq, instr, base, shift=0):
         fifo = self.bcmd[feed]
         if len(fifo) >= BCMD_DEPTH:
             return 2
@@ -255,7 +315,7 @@ class Model:
                 return 2
             self.bcmd_last[feed] = seq
         fifo.append(dict(kind=kind, immediate=immediate, book=book, tag=tag, seq=seq,
-                         instr=instr, base=base & ~63 & MASK32))
+                         instr=instr, base=base & ~63 & MASK32, shift=shift))
         return 0
 
     def push_scmd(self, kind, immediate, feed, book, tag, seq, target, mask):
@@ -293,6 +353,7 @@ class Model:
         if value >> 8 & 1:
             self.feed_cnt = [[0] * 4 for _ in range(NUM_FEEDS)]
             self.book_cnt = [[0] * 5 for _ in range(NUM_BOOKS)]
+            self.slide_cnt = 0
 
     # BOOK COMMANDS
 
@@ -317,7 +378,9 @@ class Model:
                 book.bound = False
                 book.stale = False
         elif kind == BCMD_SLIDE:
-            status = ST_SLIDE_ARG
+            status = self.slide_status(cmd['book'], feed, cmd['shift'])
+            if status == ST_OK:
+                self.start_slide(cmd['book'], feed, cmd['shift'])
         else:
             if not (book.bound and book.feed == feed):
                 status = ST_UNBOUND
@@ -334,19 +397,80 @@ class Model:
         book = self.books[index]
         book.epoch += 1
         book.levels = [{}, {}]
+        book.depth = [{}, {}]
         self.table.drop_book(index)
+        if book.slide is not None:
+            book.slide.end = self.seq_now
+            self.slides.remove(book.slide)
+            book.slide = None
+
+    # WINDOW SLIDES
+
+    def slide_status(self, index, feed, shift):
+        book = self.books[index]
+        if not (book.bound and book.feed == feed):
+            return ST_UNBOUND
+        base = book.base + shift
+        if shift == 0 or shift % 64 or abs(shift) >= NUM_TICKS or base < 0 or base + NUM_TICKS > 1 << 32:
+            return ST_SLIDE_ARG
+        if book.slide is not None:
+            return ST_SLIDE_BUSY
+        bid, ask = book.best(BID), book.best(ASK)
+        if shift > 0:
+            leaves = (ask is not None and ask < base) or (bid is not None and bid < base)
+        else:
+            top = base + NUM_TICKS
+            leaves = (bid is not None and bid >= top) or (ask is not None and ask >= top)
+        return ST_SLIDE_BEST if leaves else ST_OK
+
+    def start_slide(self, index, feed, shift):
+        book = self.books[index]
+        slide = Slide(index, feed, self.seq_now, book.base, shift)
+        old_top = book.base + NUM_TICKS
+        orders = [v for k, v in self.table.live.items() if k[0] == index and v[3] == slide.market]
+        if slide.market == BID:
+            slide.built[BID] = any(v[4] >= old_top for v in orders)
+        else:
+            slide.built[ASK] = any(v[4] < book.base for v in orders)
+        book.base = slide.base
+        book.window_levels()
+        for side in (BID, ASK):
+            for price, (qty, count) in book.depth[side].items():
+                if slide.entering(side, price):
+                    slide.note(self.seq_now, side, price, qty, count)
+        book.slide = slide
+        self.slides.append(slide)
+        self.started.append(slide)
+
+    def complete_slide(self, index):
+        """The slide's completion record has been seen, so its levels are all live."""
+        book = self.books[index]
+        slide = book.slide
+        assert slide is not None, f'book {index} has no slide to complete'
+        slide.done = True
+        self.slides.remove(slide)
+        book.slide = None
+        self.slide_cnt = min(MASK32, self.slide_cnt + 1)
+        self.irq(IRQ_SLIDE_DONE)
+        return slide
 
     # ORDER EVENTS
 
     def level_op(self, book, side, price, dq, dc, records):
-        if not book.in_window(price):
-            return
-        lvl = book.levels[side].setdefault(price, [0, 0])
+        lvl = book.depth[side].setdefault(price, [0, 0])
         lvl[0] += dq
         lvl[1] += dc
+        if book.slide is not None and book.slide.entering(side, price):
+            book.slide.note(self.seq_now, side, price, lvl[0], lvl[1])
+        if lvl[1] == 0:
+            del book.depth[side][price]
+        if not book.in_window(price):
+            return
         records.append((REC_LEVEL, side, price, lvl[0], lvl[1], 0, 0))
         if lvl[1] == 0:
-            del book.levels[side][price]
+            book.levels[side].pop(price, None)
+        else:
+            book.levels[side][price] = lvl
 
     def order_event(self, index, etype, side, order_id, price, qty):
         book = self.books[index]
@@ -419,6 +543,7 @@ class Model:
             self.count_feed(feed, FEED_OLD)
             return [], [], set(), []
         cmd = self.due(self.bcmd[feed], seq)
+        self.seq_now = seq
 
         before = {b: (book.computing(), book.mid) for b, book in enumerate(self.books)}
         marked_books = set()
@@ -599,6 +724,12 @@ class Model:
             return self.bcmd_done
         if addr == 0x028:
             return self.scmd_done
+        if addr == 0x02C:
+            return sum(1 << s.book for s in self.slides)
+        if addr == 0x030:
+            return self.guard
+        if addr == 0x034:
+            return self.slide_cnt
         if addr == 0x09C:
             select = self.regs.get(0x080, 0) & 0xFFF
             owner = self.block_owner[select // BLOCK_STRIKES]
@@ -623,11 +754,15 @@ class Model:
         elif addr == 0x014:
             self.irq_status &= ~data
         elif addr == 0x018:
-            self.irq_enable = data & 0xFF
+            self.irq_enable = data & 0x1FF
+        elif addr == 0x030:
+            self.guard = data & 0xFF
         elif addr == 0x054:
             seq = regs.get(0x040, 0) | regs.get(0x044, 0) << 32
+            shift = regs.get(0x050, 0)
+            shift -= (shift & 0x1000) << 1
             return self.push_bcmd(data & 3, data >> 2 & 1, data >> 4 & 3, data >> 8 & 15, data >> 16 & 0xFF,
-                                  seq, regs.get(0x048, 0), regs.get(0x04C, 0))
+                                  seq, regs.get(0x048, 0), regs.get(0x04C, 0), shift)
         elif addr == 0x070:
             seq = regs.get(0x060, 0) | regs.get(0x064, 0) << 32
             return self.push_scmd(data & 7, data >> 3 & 1, data >> 4 & 3, data >> 8 & 15, data >> 16 & 0xFF,

@@ -5,9 +5,9 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from host import encode, window
-from qlb_model import (ADD, ASK, BID, BOOK_DUP_ADD, BOOK_FULL, BOOK_QTY, BOOK_UNKNOWN, CLEAR, DELETE,
-                       EXECUTE, FEED_GAP, FEED_OLD, MODIFY, Model, call_delta, call_of_d1, d1_fixed, fold0,
-                       fold1, ln_s)
+from qlb_model import (ADD, ASK, BID, BOOK_CMD_REJ, BOOK_DUP_ADD, BOOK_FULL, BOOK_QTY, BOOK_UNKNOWN, CLEAR,
+                       DELETE, EXECUTE, FEED_GAP, FEED_OLD, MODIFY, ST_OK, ST_SLIDE_ARG, ST_SLIDE_BEST,
+                       ST_SLIDE_BUSY, ST_UNBOUND, Model, call_delta, call_of_d1, d1_fixed, fold0, fold1, ln_s)
 from gen_cases import Case, bind, chain, same_set_ids
 
 EMPTY = (0, 0, 0, 0, 0, 0, 0)
@@ -219,6 +219,90 @@ def test_command_restarts_cover_the_chain():
     case.host.remove_strike(0, 0, 3, 0x24, seq=seq + 1)
     case.add(0x42, BID, 7, 1953, 1)
     assert all((seq, k) in {(v['stamp'], v['strike']) for v in case.vlines if not v['omit']} for k in range(4))
+
+
+# WINDOW SLIDES
+
+def slide_model(base=8192):
+    model = bound_model(base)
+    seq = 1
+    for order_id, side, price in ((1, BID, base + 1100), (2, BID, base + 100), (3, ASK, base + 1110),
+                                  (4, ASK, base + 4200), (5, ASK, base + 5000), (6, BID, base - 10)):
+        model.event(0, ADD, side, 0x42, seq, order_id, price, 5)
+        seq += 1
+    return model, seq
+
+
+def push_slide(model, shift, seq, book=0, feed=0, tag=9):
+    model.write(0x040, seq)
+    model.write(0x050, shift & 0x1FFF)
+    return model.write(0x054, 2 | feed << 4 | book << 8 | tag << 16)
+
+
+def test_slide_checks_in_order():
+    model, seq = slide_model()
+    cases = [(64, 3, ST_UNBOUND), (0, 0, ST_SLIDE_ARG), (96, 0, ST_SLIDE_ARG), (-4096, 0, ST_SLIDE_ARG),
+             (4096, 0, ST_SLIDE_ARG), (2048, 0, ST_SLIDE_BEST), (-3072, 0, ST_SLIDE_BEST), (64, 0, ST_OK),
+             (64, 0, ST_SLIDE_BUSY), (0, 0, ST_SLIDE_ARG)]
+    for shift, book, status in cases:
+        assert push_slide(model, shift, seq, book) == 0
+        beats = model.event(0, ADD, BID, 0x42, seq, 100 + seq, 8200, 1)[0]
+        assert beats[0][6] == 3 and beats[0][12] == status, (shift, book, beats[0])
+        seq += 1
+    assert model.book_cnt[0][BOOK_CMD_REJ] == 8 and model.book_cnt[3][BOOK_CMD_REJ] == 1
+    assert model.read(0x02C) == 1
+
+
+def test_slide_up_empties_leaving_and_builds_asks():
+    model, seq = slide_model()
+    assert push_slide(model, 1024, seq) == 0
+    model.event(0, ADD, ASK, 0x42, seq, 7, 8192 + 4100, 3)
+    book = model.books[0]
+    slide = book.slide
+    assert book.base == 9216 and (slide.lo, slide.hi) == (12288, 13312)
+    assert slide.built == [False, True]
+    assert 8292 not in book.levels[BID] and book.levels[ASK][12392] == [5, 1]
+    assert slide.level_at(ASK, 12392, seq) == (5, 1) and slide.level_at(ASK, 13192, seq) == (5, 1)
+    assert slide.level_at(ASK, 12392, seq - 1) == (0, 0)
+    assert slide.waiting(model.books) == 0
+
+    # a modify into the entering range is noted against its sequence
+    model.event(0, MODIFY, ASK, 0x42, seq + 1, 3, 12392, 2)
+    assert slide.level_at(ASK, 12392, seq + 1) == (7, 2) and slide.level_at(ASK, 12392, seq) == (5, 1)
+    assert slide.waiting(model.books) == 1 << ASK
+    completed = model.complete_slide(0)
+    assert completed is slide and model.read(0x034) == 1 and model.irq_status >> 8 & 1
+    assert book.slide is None and model.read(0x02C) == 0
+
+
+def test_slide_builds_the_market_side_only_with_an_order_beyond():
+    model, seq = slide_model()
+    assert push_slide(model, -1024, seq) == 0
+    model.event(0, ADD, BID, 0x42, seq, 7, 8000, 1)
+    slide = model.books[0].slide
+    assert slide.built == [True, False] and (slide.lo, slide.hi) == (7168, 8192)
+    assert model.books[0].levels[BID][8182] == [5, 1]
+    assert slide.waiting(model.books) == 0
+    model.complete_slide(0)
+
+    model.event(0, ADD, ASK, 0x42, seq + 1, 8, 7000, 1)
+    assert push_slide(model, -64, seq + 2) == 0
+    model.event(0, ADD, BID, 0x42, seq + 2, 9, 7500, 1)
+    assert model.books[0].slide.built == [True, True]
+    assert model.books[0].slide.waiting(model.books) == 1 << ASK
+
+
+def test_clear_ends_a_slide():
+    model, seq = slide_model()
+    assert push_slide(model, 1024, seq) == 0
+    model.event(0, ADD, BID, 0x42, seq, 7, 10000, 1)
+    slide = model.books[0].slide
+    model.event(0, CLEAR, BID, 0x42, seq + 1, 0, 0, 0)
+    assert slide.end == seq + 1 and model.books[0].slide is None and not model.slides
+    assert model.books[0].base == 9216 and model.read(0x034) == 0
+    assert push_slide(model, 64, seq + 2) == 0
+    beats = model.event(0, ADD, BID, 0x42, seq + 2, 8, 10000, 1)[0]
+    assert beats[0][12] == ST_OK
 
 
 if __name__ == '__main__':

@@ -9,6 +9,7 @@ module qlb_tb;
   localparam int QUIET_CYCLES = 400;  // idle outputs that end a Q line
   localparam longint unsigned SWEEP_CYCLES = 8192;  // order-table sweep after every reset
   localparam longint unsigned DRAIN_CYCLES = 4096;  // allowance for a full refresh to leave
+  localparam int SLIDE_WAIT = 140000;  // U line without its own limit
 
   // CLOCK, RESET AND TESTBENCH CONTROL
   logic                              clk;
@@ -19,6 +20,7 @@ module qlb_tb;
   logic                              tready_check;
   logic                              tready_last;
   int                                tready_falls;
+  longint unsigned                   stall_cycles;
   longint unsigned                   budget;
   string                             case_name;
   string                             waiting;
@@ -163,6 +165,10 @@ module qlb_tb;
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_segment   (segment),
+      .i_ev_tvalid (ev_tvalid),
+      .i_ev_tready (ev_tready),
+      .i_ev_seq    (ev_tuser[SEQ_W-1:0]),
+      .i_ev_feed   (ev_tid),
       .i_lvl_tvalid(lvl_tvalid),
       .i_lvl_tready(lvl_tready),
       .i_lvl_tdata (lvl_tdata),
@@ -190,6 +196,7 @@ module qlb_tb;
       fail($sformatf("o_ev_tready fell, %s", stim_line(current_line)), tready_falls == 1);
     end
     tready_last = rst_n && ev_tready;
+    if (rst_n && ev_tvalid && !ev_tready) stall_cycles++;
   endfunction
 
   always @(posedge clk) check_tready();
@@ -246,6 +253,10 @@ module qlb_tb;
         "W", "R": nominal += 64;
         "Q": nominal += 64'(QUIET_CYCLES) + DRAIN_CYCLES;
         "Z": if ($sscanf(stim_text[i], "Z %d", first) == 1) nominal += 64'(first) + SWEEP_CYCLES;
+        "U": begin
+          if ($sscanf(stim_text[i], "U %*d %*d %d", second) == 1) nominal += 64'(second);
+          else nominal += 64'(SLIDE_WAIT);
+        end
         "B": begin
           if ($sscanf(stim_text[i], "B %d %d", first, second) == 2) begin
             if (first > 0 && first < slowest) slowest = first;
@@ -278,6 +289,22 @@ module qlb_tb;
     next_edge();
   endtask
 
+  // A slide that never completes fails here after the limit, so the case goes on.
+  task automatic wait_slide(int feed, logic [63:0] seq, int limit);
+    longint unsigned start;
+    start = cycle;
+    while (!u_lvl_check.completed(
+        feed, seq
+    )) begin
+      if (cycle - start > 64'(limit)) begin
+        fail($sformatf("no completion record within %0d cycles, %s", limit, stim_line(current_line)
+             ), 1'b1);
+        break;
+      end
+      next_edge();
+    end
+  endtask
+
   task automatic wait_ev_tready();
     forever begin
       @(negedge clk);
@@ -288,23 +315,24 @@ module qlb_tb;
   endtask
 
   task automatic run_line(string text);
-    int                     count;
-    int                     gap;
-    int                     feed;
-    int                     kind;
-    int                     side;
-    int                     first;
-    int                     second;
-    logic [           31:0] instr;
-    logic [           63:0] seq;
-    logic [           63:0] order_id;
-    logic [           31:0] price;
-    logic [           31:0] qty;
-    logic [AXIL_ADDR_W-1:0] addr;
-    logic [AXIL_DATA_W-1:0] data;
-    logic [AXIL_DATA_W-1:0] mask;
-    logic [AXIL_DATA_W-1:0] seen;
-    logic [            1:0] resp;
+    int                      count;
+    int                      gap;
+    int                      feed;
+    int                      kind;
+    int                      side;
+    int                      first;
+    int                      second;
+    logic  [           31:0] instr;
+    logic  [           63:0] seq;
+    logic  [           63:0] order_id;
+    logic  [           31:0] price;
+    logic  [           31:0] qty;
+    logic  [AXIL_ADDR_W-1:0] addr;
+    logic  [AXIL_DATA_W-1:0] data;
+    logic  [AXIL_DATA_W-1:0] mask;
+    logic  [AXIL_DATA_W-1:0] seen;
+    logic  [            1:0] resp;
+    string                   name;
 
     if (text.len() == 0 || text[0] == "#") return;
     case (text[0])
@@ -413,6 +441,38 @@ module qlb_tb;
         u_dlt_check.add_bound(seq, first, second, current_line);
       end
 
+      "T": begin
+        if ($sscanf(text, "T %d %d %d", feed, seq, first) != 3 || feed < 0 || feed > 3) begin
+          bad_line();
+          return;
+        end
+        u_lvl_check.add_bound(feed, seq, first, current_line);
+      end
+
+      "U": begin
+        count = $sscanf(text, "U %d %d %d", feed, seq, first);
+        if (count < 2 || feed < 0 || feed > 3) begin
+          bad_line();
+          return;
+        end
+        waiting = $sformatf("the completion record of the slide at sequence %0d", seq);
+        wait_slide(feed, seq, count == 3 ? first : SLIDE_WAIT);
+      end
+
+      "G": begin
+        if ($sscanf(text, "G %h %d %s", addr, first, name) != 3) begin
+          bad_line();
+          return;
+        end
+        waiting = "the read data";
+        u_host.read(addr, seen, resp);
+        $display("figure %s value=%0d", name, seen);
+        if (seen > 32'(first) || resp != 2'b00) begin
+          mismatch($sformatf("%s", name), stim_line(current_line), $sformatf(
+                   "at most %0d, rresp 0", first), $sformatf("%0d, rresp %0d", seen, resp), 1'b1);
+        end
+      end
+
       "P": $display("P %s", text.substr(2, text.len() - 1));
 
       default: bad_line();
@@ -426,6 +486,7 @@ module qlb_tb;
     u_lvl_check.finish(segment);
     u_dlt_check.finish(segment);
     if (tready_falls > 0) $display("figure tready_falls count=%0d", tready_falls);
+    $display("figure ev_stall cycles=%0d", stall_cycles);
     $display("figure cycles=%0d", cycle);
     if (errors == 0) begin
       $display("RESULT PASS %s", case_name);
@@ -447,6 +508,7 @@ module qlb_tb;
     dlt_percent  = 8'd100;
     tready_check = 1'b0;
     tready_falls = 0;
+    stall_cycles = 0;
     budget       = 0;
     finishing    = 1'b0;
     current_line = 0;

@@ -47,6 +47,9 @@ module qlb_tb_dlt_check
   bit m_seen[string];
   bit exact[string];
   int n_line[string];
+  int c_limit[string];  // key "segment stamp"
+  int c_line[string];
+  int c_count[string];
   real d_error[string];  // key "stamp strike", over all segments
   entry_t m_list[$];
   entry_t f_list[$];
@@ -175,6 +178,13 @@ module qlb_tb_dlt_check
           count = $sscanf(text, "N %d", strike);
           if (count == 1) n_line[key2(seg, 64'(strike))] = line;
         end
+        "C": begin
+          count = $sscanf(text, "C %d %d", stamp, call);
+          if (count == 2 && call >= 0) begin
+            c_limit[key2(seg, stamp)] = call;
+            c_line[key2(seg, stamp)]  = line;
+          end else count = 0;
+        end
         default: count = 0;
       endcase
       if (count == 0 || strike < 0 || strike >= NUM_STRIKES) begin
@@ -253,6 +263,10 @@ module qlb_tb_dlt_check
     if (exact.exists(key2(segment, stamp)) && !is_m) begin
       qlb_tb_pkg::mismatch("delta of an exact stamp without an M line", stim,
                            "only the M lines of this stamp", seen);
+    end
+    if (c_limit.exists(key2(segment, stamp))) begin
+      c_count[key2(segment, stamp)] = c_count.exists(key2(segment, stamp)) ?
+          c_count[key2(segment, stamp)] + 1 : 1;
     end
     if (is_m) begin
       if (m_seen.exists(key)) begin
@@ -393,6 +407,14 @@ module qlb_tb_dlt_check
       qlb_tb_pkg::mismatch(
           $sformatf("%0d final deltas wrong, first at %s line %0d", missing, file_name, first_line),
           "end of case", first, first_seen, 1'b1);
+    end
+
+    foreach (c_limit[key]) begin
+      if (c_count.exists(key) && c_count[key] > c_limit[key]) begin
+        qlb_tb_pkg::mismatch($sformatf("deltas of one stamp, %s line %0d", file_name, c_line[key]),
+                             $sformatf("segment and stamp %s", key), $sformatf(
+                             "at most %0d", c_limit[key]), $sformatf("%0d", c_count[key]), 1'b1);
+      end
     end
 
     $display("figure deltas received=%0d", received);

@@ -6,6 +6,12 @@ import subprocess
 import sys
 
 
+# Figures printed as the worst over all cases, by the field that holds them
+KEYS = {"first_delta": "cycles", "chain": "cycles", "max_delta_error": "error", "slide": "cycles",
+        "guard_slots": "value"}
+UNITS = {"first_delta": "cycles", "slide": "cycles", "guard_slots": "slots left empty"}
+
+
 def read_known(path):
     known = {}
     if path.exists():
@@ -49,8 +55,8 @@ def print_figures(names, logs):
                 continue
             kind = fields[1]
             values = dict(field.split("=", 1) for field in fields[2:] if "=" in field)
-            key = "cycles" if kind in ("first_delta", "chain") else "error"
-            if kind not in ("first_delta", "chain", "max_delta_error") or key not in values:
+            key = KEYS.get(kind)
+            if key is None or key not in values:
                 continue
             try:
                 value = float(values[key])
@@ -62,7 +68,7 @@ def print_figures(names, logs):
                 chains[name] = max(value, chains.get(name, 0.0))
     for kind, (value, name) in sorted(worst.items()):
         if kind != "chain":
-            shown = f"{value:.3e}" if kind == "max_delta_error" else f"{value:.0f} cycles"
+            shown = f"{value:.3e}" if kind == "max_delta_error" else f"{value:.0f} {UNITS[kind]}"
             print(f"worst {kind} {shown} ({name})")
     for name in sorted(chains):
         print(f"worst chain {chains[name]:.0f} cycles ({name})")

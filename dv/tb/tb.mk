@@ -31,10 +31,10 @@ $(TB_BIN): $(TB_SOURCES) $(TB_RTL)
 	  -F $(TB_ROOT)/dv/tb/qlb_tb.f > $(TB_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
-tb-test: $(TB_BIN)
+tb-test: $(TB_BIN) cases
 	$(TB_PYTHON) $(TB_ROOT)/dv/tb/run_cases.py --binary $(TB_BIN) --cases $(TB_CASES) \
 	  --known $(TB_KNOWN) --logs $(TB_BUILD)/logs --jobs $(TB_JOBS) -- $(TB_RUN_ARGS)
 
 # One case with its log on the terminal: make tb-case CASE=basic
-tb-case: $(TB_BIN)
+tb-case: $(TB_BIN) cases
 	$(TB_BIN) +case=$(CASE) +cases=$(TB_CASES) $(TB_RUN_ARGS)

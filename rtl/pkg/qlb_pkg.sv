@@ -52,7 +52,6 @@ package qlb_pkg;
   localparam int COUNT_W = 17;  // live orders of a level, table and CAM full
   localparam int GEN_W = 8;
   localparam int TAG_W = 8;
-  localparam int ADDCNT_W = 4;
   localparam int SHIFT_W = 13;  // signed slide shift in ticks
 
   // FIXED POINT
@@ -102,7 +101,6 @@ package qlb_pkg;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic [TAG_W-1:0] tag_t;
-  typedef logic [ADDCNT_W-1:0] addcnt_t;
   typedef logic signed [LN_W-1:0] ln_t;
   typedef logic signed [D1_W-1:0] d1_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
@@ -358,7 +356,6 @@ package qlb_pkg;
   typedef struct packed {
     logic    valid;
     strike_t strike;
-    addcnt_t addcnt;
     logic    force_emit;  // first result since the strike was added
   } lane_req_t;
 
@@ -382,17 +379,15 @@ package qlb_pkg;
   typedef struct packed {
     logic    valid;
     strike_t strike;
-    addcnt_t addcnt;
     rail_e   rail;
   } lane_result_t;
 
-  // Strike adds or removals of one block as seen by the lanes
+  // Strike adds or removals of one block, which drop the lanes' results in flight
   typedef struct packed {
-    logic                                   valid;
-    block_t                                 block;
-    logic [BLOCK_STRIKES-1:0]               mask;    // strikes of the block that change
-    logic [BLOCK_STRIKES-1:0][ADDCNT_W-1:0] addcnt;  // new add count of each strike
-    logic                                   alive;   // added, or removed when clear
+    logic                     valid;
+    block_t                   block;
+    logic [BLOCK_STRIKES-1:0] mask;   // strikes of the block that change
+    logic                     alive;  // added, or removed when clear
   } strike_evt_t;
 
   // HOST PARAMETER WRITES

@@ -54,6 +54,22 @@ module qlb_top
   logic [1:0]                   lvl_credit;
   book_vec_t                    stale;
 
+  // WINDOW SLIDES
+  slide_req_t                   slide_req;
+  rb_add_t                      rb_add;
+  walk_done_t                   walk_done;
+  logic                         walk_active;
+  book_t                        walk_book;
+  occ_upd_t                     ld_slide_occ;
+  snap_t                        snap;
+  logic                         fold_credit;
+  logic [1:0][NUM_BOOKS-1:0]    window;
+  logic                         slot_hold;
+  logic [GUARD_W-1:0]           guard_slots;
+  cmd_done_t                    slide_cmd_done;
+  book_vec_t                    slide_pending;
+  slide_stat_t                  slide_stat;
+
   // DELTA PIPELINE
   dispatch_t                    dispatch;
   prm_wr_t                      lane_prm_wr;
@@ -94,7 +110,7 @@ module qlb_top
       .i_ev_tid     (i_ev_tid),
       .i_init_done  (init_done),
       .i_lvl_credit (lvl_credit),
-      .i_slot_hold  (1'b0),
+      .i_slot_hold  (slot_hold),
       .o_slot       (slot),
       .i_resync     (resync),
       .i_bcmd_valid (bcmd_valid),
@@ -109,39 +125,63 @@ module qlb_top
   );
 
   qlb_order_table u_order_table (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_slot     (slot),
-      .o_init_done(init_done),
-      .o_meta     (ot_meta),
-      .o_lop      (ot_lop),
-      .o_cnt      (cnt[2])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slot       (slot),
+      .o_init_done  (init_done),
+      .o_meta       (ot_meta),
+      .o_lop        (ot_lop),
+      .o_cnt        (cnt[2]),
+      .i_slide_req  (slide_req),
+      .o_rb_add     (rb_add),
+      .o_walk_done  (walk_done),
+      .o_walk_active(walk_active),
+      .o_walk_book  (walk_book)
   );
 
   qlb_ladder u_ladder (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_meta (ot_meta),
-      .i_lop  (ot_lop),
-      .o_meta (ld_meta),
-      .o_upd  (ld_upd),
-      .o_occ  (ld_occ),
-      .o_cnt  (cnt[3])
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_meta          (ot_meta),
+      .i_lop           (ot_lop),
+      .o_meta          (ld_meta),
+      .o_upd           (ld_upd),
+      .o_occ           (ld_occ),
+      .o_cnt           (cnt[3]),
+      .o_slide_occ     (ld_slide_occ),
+      .o_slide_req     (slide_req),
+      .i_rb_add        (rb_add),
+      .i_walk_done     (walk_done),
+      .o_snap          (snap),
+      .i_fold_credit   (fold_credit),
+      .o_window        (window),
+      .o_slot_hold     (slot_hold),
+      .i_guard_slots   (guard_slots),
+      .o_slide_cmd_done(slide_cmd_done),
+      .o_slide_pending (slide_pending)
   );
 
+  assign slide_stat.pending   = slide_pending;
+  assign slide_stat.walking   = walk_active;
+  assign slide_stat.walk_book = walk_book;
+
   qlb_best u_best (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_meta      (ld_meta),
-      .i_upd       (ld_upd),
-      .i_occ       (ld_occ),
-      .o_lvl_tvalid(o_lvl_tvalid),
-      .i_lvl_tready(i_lvl_tready),
-      .o_lvl_tdata (o_lvl_tdata),
-      .o_lvl_tuser (o_lvl_tuser),
-      .o_lvl_credit(lvl_credit),
-      .o_token     (book_token),
-      .o_stale     (stale)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_meta       (ld_meta),
+      .i_upd        (ld_upd),
+      .i_occ        (ld_occ),
+      .i_slide_occ  (ld_slide_occ),
+      .i_window     (window),
+      .i_snap       (snap),
+      .o_fold_credit(fold_credit),
+      .o_lvl_tvalid (o_lvl_tvalid),
+      .i_lvl_tready (i_lvl_tready),
+      .o_lvl_tdata  (o_lvl_tdata),
+      .o_lvl_tuser  (o_lvl_tuser),
+      .o_lvl_credit (lvl_credit),
+      .o_token      (book_token),
+      .o_stale      (stale)
   );
 
   qlb_mid_log u_mid_log (
@@ -190,49 +230,54 @@ module qlb_top
   );
 
   qlb_cfg u_cfg (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .o_irq         (o_irq),
-      .o_resync      (resync),
-      .o_bcmd_valid  (bcmd_valid),
-      .o_bcmd        (bcmd),
-      .i_bcmd_accept (bcmd_accept),
-      .i_bcmd_empty  (bcmd_empty),
-      .i_bcmd_done   (bcmd_done),
-      .i_bound       (bound),
-      .i_book_feed   (book_feed),
-      .i_init_done   (init_done),
-      .o_scmd_valid  (scmd_valid),
-      .o_scmd        (scmd),
-      .i_scmd_accept (scmd_accept),
-      .i_scmd_empty  (scmd_empty),
-      .i_scmd_done   (scmd_done),
-      .o_prm_wr      (host_prm_wr),
-      .i_prm_wr_done (prm_wr_done),
-      .i_prm_wr_ok   (prm_wr_ok),
-      .o_state_strike(state_strike),
-      .i_state       (strike_state),
-      .i_gen         (gen),
-      .i_active_bank (active_bank),
-      .i_stale       (stale),
-      .i_cnt         (cnt)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .o_irq           (o_irq),
+      .o_resync        (resync),
+      .o_bcmd_valid    (bcmd_valid),
+      .o_bcmd          (bcmd),
+      .i_bcmd_accept   (bcmd_accept),
+      .i_bcmd_empty    (bcmd_empty),
+      .i_bcmd_done     (bcmd_done),
+      .i_bound         (bound),
+      .i_book_feed     (book_feed),
+      .i_init_done     (init_done),
+      .o_scmd_valid    (scmd_valid),
+      .o_scmd          (scmd),
+      .i_scmd_accept   (scmd_accept),
+      .i_scmd_empty    (scmd_empty),
+      .i_scmd_done     (scmd_done),
+      .o_prm_wr        (host_prm_wr),
+      .i_prm_wr_done   (prm_wr_done),
+      .i_prm_wr_ok     (prm_wr_ok),
+      .o_state_strike  (state_strike),
+      .i_state         (strike_state),
+      .i_gen           (gen),
+      .i_active_bank   (active_bank),
+      .i_stale         (stale),
+      .o_guard_slots   (guard_slots),
+      .i_slide_stat    (slide_stat),
+      .i_slide_done    (snap.valid && snap.done),
+      .i_slot_hold     (slot_hold),
+      .i_slide_cmd_done(slide_cmd_done),
+      .i_cnt           (cnt)
   );
 
 endmodule

@@ -2,28 +2,33 @@
 module qlb_best
   import qlb_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  slot_meta_t                   i_meta,
-    input  lvl_upd_t                     i_upd,
-    input  occ_upd_t                     i_occ,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  slot_meta_t                                  i_meta,
+    input  lvl_upd_t                                    i_upd,
+    input  occ_upd_t                                    i_occ,
+    // WINDOW SLIDES
+    input  occ_upd_t                                    i_slide_occ,
+    input  logic        [           1:0][NUM_BOOKS-1:0] i_window,
+    input  snap_t                                       i_snap,
+    output logic                                        o_fold_credit,
     // LEVEL STREAM
-    output logic                         o_lvl_tvalid,
-    input  logic                         i_lvl_tready,
-    output logic        [LVL_DATA_W-1:0] o_lvl_tdata,
-    output logic        [LVL_USER_W-1:0] o_lvl_tuser,
-    output logic        [           1:0] o_lvl_credit,
+    output logic                                        o_lvl_tvalid,
+    input  logic                                        i_lvl_tready,
+    output logic        [LVL_DATA_W-1:0]                o_lvl_tdata,
+    output logic        [LVL_USER_W-1:0]                o_lvl_tuser,
+    output logic        [           1:0]                o_lvl_credit,
     // TOKENS AND STATUS
-    output book_token_t                  o_token,
-    output book_vec_t                    o_stale
+    output book_token_t                                 o_token,
+    output book_vec_t                                   o_stale
 );
 
-  localparam int BEAT_W = LVL_USER_W + LVL_DATA_W;
-
   typedef logic [SUMMARY_W-1:0] block_index_t;
+  typedef logic [1:0][NUM_BOOKS-1:0] window_t;
 
   typedef struct packed {
     slot_meta_t meta;
+    window_t    window;
     lvl_upd_t   first;   // update in the slot's first cycle
     lvl_upd_t   second;  // update in the slot's second cycle
   } slot_stage_t;
@@ -49,6 +54,10 @@ module qlb_best
     return bcmd.valid && bcmd.ok && (bcmd.kind == BCMD_ADD_INSTR);
   endfunction
 
+  function automatic logic shifts_base(bcmd_apply_t bcmd);
+    return bcmd.valid && bcmd.ok && (bcmd.kind == BCMD_SLIDE);
+  endfunction
+
   function automatic lvl_rec_t level_record(lvl_upd_t upd);
     lvl_rec_t record;
     record       = '0;
@@ -62,39 +71,47 @@ module qlb_best
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic lvl_user_t book_user(seq_t seq, feed_t feed, book_t book, logic stale,
-                                          logic bid_valid, tick_t bid_offset, logic ask_valid,
-                                          tick_t ask_offset, price_t base);
+  // A side waiting for a slide fold reads as empty, whatever its levels hold
+  function automatic lvl_user_t book_user(
+      seq_t seq, feed_t feed, book_t book, logic stale, logic bid_found, tick_t bid_offset,
+      logic bid_window, logic ask_found, tick_t ask_offset, logic ask_window, price_t base);
     lvl_user_t user;
-    user                       = '0;
-    user.seq                   = seq;
-    user.best_bid              = bid_valid ? (base + PRICE_W'(bid_offset)) : '0;
-    user.best_ask              = ask_valid ? (base + PRICE_W'(ask_offset)) : '0;
-    user.book                  = 4'(book);
-    user.feed                  = 2'(feed);
-    user.flags[FLAG_STALE]     = stale;
-    user.flags[FLAG_BID_EMPTY] = !bid_valid;
-    user.flags[FLAG_ASK_EMPTY] = !ask_valid;
-    user.flags[FLAG_LOCKED]    = bid_valid && ask_valid && (bid_offset == ask_offset);
-    user.flags[FLAG_CROSSED]   = bid_valid && ask_valid && (bid_offset > ask_offset);
+    logic      bid_valid;
+    logic      ask_valid;
+    bid_valid                   = bid_found && !bid_window;
+    ask_valid                   = ask_found && !ask_window;
+    user                        = '0;
+    user.seq                    = seq;
+    user.best_bid               = bid_valid ? (base + PRICE_W'(bid_offset)) : '0;
+    user.best_ask               = ask_valid ? (base + PRICE_W'(ask_offset)) : '0;
+    user.book                   = 4'(book);
+    user.feed                   = 2'(feed);
+    user.flags[FLAG_STALE]      = stale;
+    user.flags[FLAG_BID_EMPTY]  = !bid_valid;
+    user.flags[FLAG_ASK_EMPTY]  = !ask_valid;
+    user.flags[FLAG_LOCKED]     = bid_valid && ask_valid && (bid_offset == ask_offset);
+    user.flags[FLAG_CROSSED]    = bid_valid && ask_valid && (bid_offset > ask_offset);
+    user.flags[FLAG_BID_WINDOW] = bid_window;
+    user.flags[FLAG_ASK_WINDOW] = ask_window;
     return user;
   endfunction
 
   // WINDOW BASE AT SEARCH LAUNCH
-  // An added book takes its base in the command's own slot, before the slot's
-  // first update reaches the search.
+  // An added or slid book takes its base in the command's own slot, before the
+  // slot's first update reaches the search.
   block_index_t [NUM_BOOKS-1:0] base_leaf_r;
   block_index_t [NUM_BOOKS-1:0] base_leaf_nxt;
-  block_index_t                 occ_base_leaf;
 
   always_comb begin
     base_leaf_nxt = base_leaf_r;
     if (i_meta.valid && sets_base(i_meta.bcmd)) begin
       base_leaf_nxt[i_meta.bcmd.book] = i_meta.bcmd.base[TICK_W-1:LEAF_W];
     end
+    if (i_meta.valid && shifts_base(i_meta.bcmd)) begin
+      base_leaf_nxt[i_meta.bcmd.book] = base_leaf_r[i_meta.bcmd.book]
+          + i_meta.bcmd.shift[TICK_W-1:LEAF_W];
+    end
   end
-
-  assign occ_base_leaf = base_leaf_nxt[i_occ.book];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,35 +122,65 @@ module qlb_best
   end
 
   // SEARCH
-  // Every update takes the search, so its result is the exact best of its side
-  // after that update, and results land in update order.
-  logic  search_valid;
-  book_t search_book;
-  side_e search_side;
-  logic  search_found;
-  tick_t search_offset;
+  // Every update takes the search of its side, so its result is the exact
+  // best of that side after the update, and results land in update order.
+  // Slot ops and slide updates in one cycle are always on different sides.
+  occ_upd_t     [1:0] side_occ;
+  block_index_t [1:0] side_base_leaf;
+  logic         [1:0] search_valid;
+  book_t        [1:0] search_book;
+  logic         [1:0] search_found;
+  tick_t        [1:0] search_offset;
 
-  qlb_best_search u_search (
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      if (i_occ.valid && (i_occ.side == side_e'(side))) begin
+        side_occ[side] = i_occ;
+      end else begin
+        side_occ[side]       = i_slide_occ;
+        side_occ[side].valid = i_slide_occ.valid && (i_slide_occ.side == side_e'(side));
+      end
+      side_base_leaf[side] = base_leaf_nxt[side_occ[side].book];
+    end
+  end
+
+  qlb_best_search #(
+      .SIDE(SIDE_BID)
+  ) u_bid_search (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_occ      (i_occ),
-      .i_base_leaf(occ_base_leaf),
-      .o_valid    (search_valid),
-      .o_book     (search_book),
-      .o_side     (search_side),
-      .o_found    (search_found),
-      .o_offset   (search_offset)
+      .i_occ      (side_occ[SIDE_BID]),
+      .i_base_leaf(side_base_leaf[SIDE_BID]),
+      .o_valid    (search_valid[SIDE_BID]),
+      .o_book     (search_book[SIDE_BID]),
+      .o_found    (search_found[SIDE_BID]),
+      .o_offset   (search_offset[SIDE_BID])
+  );
+
+  qlb_best_search #(
+      .SIDE(SIDE_ASK)
+  ) u_ask_search (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_occ      (side_occ[SIDE_ASK]),
+      .i_base_leaf(side_base_leaf[SIDE_ASK]),
+      .o_valid    (search_valid[SIDE_ASK]),
+      .o_book     (search_book[SIDE_ASK]),
+      .o_found    (search_found[SIDE_ASK]),
+      .o_offset   (search_offset[SIDE_ASK])
   );
 
   // SLOT PIPELINE
   // The slot's meta reaches stage 3 in the cycle its first search result
-  // does, and stage 4 in the cycle of its second.
+  // does, and stage 4 in the cycle of its second. The ladder's window flags
+  // of a slot are valid two cycles after its meta, so stage 2 takes them.
   slot_stage_t stage1_r;
   slot_stage_t stage2_r;
   slot_stage_t stage3_r;
   slot_stage_t stage4_r;
   slot_stage_t stage1_nxt;
   slot_stage_t stage2_nxt;
+  slot_stage_t stage3_nxt;
 
   always_comb begin
     stage1_nxt       = '0;
@@ -143,6 +190,8 @@ module qlb_best
     if (stage1_r.meta.valid) begin
       stage2_nxt.second = i_upd;
     end
+    stage3_nxt        = stage2_r;
+    stage3_nxt.window = i_window;
   end
 
   always_ff @(posedge i_clk) begin
@@ -154,7 +203,7 @@ module qlb_best
     end else begin
       stage1_r <= stage1_nxt;
       stage2_r <= stage2_nxt;
-      stage3_r <= stage2_r;
+      stage3_r <= stage3_nxt;
       stage4_r <= stage3_r;
     end
   end
@@ -170,6 +219,8 @@ module qlb_best
   price_t     [NUM_BOOKS-1:0]      base_nxt;
   book_vec_t                       stale_r;
   book_vec_t                       stale_nxt;
+  price_t                          slide_base_r;
+  tick_t                           slide_ticks_r;
   /* verilator lint_off UNUSEDSIGNAL */
   slot_meta_t                      commit_meta;  // feed, sequence and beat are not needed here
   /* verilator lint_on UNUSEDSIGNAL */
@@ -189,6 +240,16 @@ module qlb_best
       if (sets_base(commit_meta.bcmd)) begin
         base_nxt[commit_meta.bcmd.book] = {commit_meta.bcmd.base[PRICE_W-1:LEAF_W], LEAF_W'(0)};
       end
+
+      // Bests found before the slide count from the old base. The slide never
+      // moves a live best out of the window, so the same level stays best.
+      if (shifts_base(commit_meta.bcmd)) begin
+        base_nxt[commit_meta.bcmd.book] = slide_base_r;
+        for (int side = 0; side < 2; side++) begin
+          best_offset_nxt[commit_meta.bcmd.book][side] =
+              best_offset_r[commit_meta.bcmd.book][side] - slide_ticks_r;
+        end
+      end
       if (commit_meta.clear) begin
         best_valid_nxt[commit_meta.book] = '0;
       end
@@ -201,9 +262,11 @@ module qlb_best
       stale_nxt = (stale_nxt | commit_meta.stale_set) & ~commit_meta.stale_clr;
     end
 
-    if (search_valid) begin
-      best_valid_nxt[search_book][search_side]  = search_found;
-      best_offset_nxt[search_book][search_side] = search_offset;
+    for (int side = 0; side < 2; side++) begin
+      if (search_valid[side]) begin
+        best_valid_nxt[search_book[side]][side]  = search_found[side];
+        best_offset_nxt[search_book[side]][side] = search_offset[side];
+      end
     end
   end
 
@@ -221,12 +284,20 @@ module qlb_best
     end
   end
 
+  // The new base of a slid book is added up a stage ahead of the commit. The
+  // slot before has committed by then, so base_r is current.
+  always_ff @(posedge i_clk) begin
+    slide_base_r  <= base_r[stage2_r.meta.bcmd.book] + PRICE_W'(stage2_r.meta.bcmd.shift);
+    slide_ticks_r <= stage2_r.meta.bcmd.shift[TICK_W-1:0];
+  end
+
   // BEAT AND TOKEN ASSEMBLY
   // Stage 4 reads the committed state with the slot's second result bypassed
   // in, which is the book state after the whole slot.
   /* verilator lint_off UNUSEDSIGNAL */
   slot_meta_t  out_meta;  // slide shift and command base are not reported
   /* verilator lint_on UNUSEDSIGNAL */
+  window_t     out_window;
   book_t       event_book;
   book_t       command_book;
   lvl_user_t   event_user;
@@ -236,6 +307,7 @@ module qlb_best
   book_token_t token_nxt;
 
   assign out_meta     = stage4_r.meta;
+  assign out_window   = stage4_r.window;
   assign event_book   = out_meta.book;
   assign command_book = out_meta.bcmd.book;
 
@@ -247,8 +319,10 @@ module qlb_best
       stale_r[event_book],
       best_valid_nxt[event_book][SIDE_BID],
       best_offset_nxt[event_book][SIDE_BID],
+      out_window[SIDE_BID][event_book],
       best_valid_nxt[event_book][SIDE_ASK],
       best_offset_nxt[event_book][SIDE_ASK],
+      out_window[SIDE_ASK][event_book],
       base_r[event_book]
     );
     command_user = book_user(
@@ -258,8 +332,10 @@ module qlb_best
       stale_r[command_book],
       best_valid_nxt[command_book][SIDE_BID],
       best_offset_nxt[command_book][SIDE_BID],
+      out_window[SIDE_BID][command_book],
       best_valid_nxt[command_book][SIDE_ASK],
       best_offset_nxt[command_book][SIDE_ASK],
+      out_window[SIDE_ASK][command_book],
       base_r[command_book]
     );
 
@@ -289,9 +365,9 @@ module qlb_best
     token_nxt.seq_ok            = out_meta.seq_ok;
     token_nxt.book_valid        = out_meta.beat;
     token_nxt.book              = event_book;
-    token_nxt.bid_valid         = best_valid_nxt[event_book][SIDE_BID];
+    token_nxt.bid_valid         = !event_user.flags[FLAG_BID_EMPTY];
     token_nxt.bid               = event_user.best_bid;
-    token_nxt.ask_valid         = best_valid_nxt[event_book][SIDE_ASK];
+    token_nxt.ask_valid         = !event_user.flags[FLAG_ASK_EMPTY];
     token_nxt.ask               = event_user.best_ask;
     token_nxt.clr_valid         = empties_book(out_meta.bcmd);
     token_nxt.clr_book          = command_book;
@@ -305,18 +381,21 @@ module qlb_best
   logic        hold_valid_r;
   logic        no_beat_r;
   beat_t       command_beat_r;
+  logic        command_slide_r;  // the command beat is an accepted slide's
   beat_t       event_beat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       token_r         <= '0;
       command_valid_r <= 1'b0;
+      command_slide_r <= 1'b0;
       event_valid_r   <= 1'b0;
       hold_valid_r    <= 1'b0;
       no_beat_r       <= 1'b0;
     end else begin
       token_r         <= token_nxt;
       command_valid_r <= out_meta.valid && out_meta.bcmd.valid;
+      command_slide_r <= out_meta.valid && shifts_base(out_meta.bcmd);
       event_valid_r   <= out_meta.valid && out_meta.beat;
       hold_valid_r    <= command_valid_r && event_valid_r;
       no_beat_r       <= out_meta.valid && !out_meta.beat;
@@ -333,73 +412,169 @@ module qlb_best
   assign o_token = token_r;
   assign o_stale = stale_r;
 
-  // OUTPUT FIFO
-  // A slot with both beats pushes the command beat first and its event beat
-  // in the next cycle, which is free because slots are two cycles apart.
-  logic                                 fifo_push;
-  beat_t                                fifo_push_beat;
-  logic                                 fifo_pop;
-  logic  [                  BEAT_W-1:0] fifo_pop_data;
-  logic                                 fifo_empty;
-  logic                                 fifo_full;
+  // FOLD BEATS
+  // Snapshots wait here for a cycle without a slot beat. The ladder holds a
+  // fold credit for each snap it sends, so the queue never overflows. Slot
+  // beats fill both cycles of a slot only when it applies a book command, and
+  // the command FIFOs hold 16 at most, so a snap is never held for long.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [$clog2(LVL_FIFO_DEPTH+1)-1:0] fifo_count;  // credits bound the occupancy instead
+  snap_t snap_head;  // valid is implied by the queue
   /* verilator lint_on UNUSEDSIGNAL */
-  beat_t                                head_beat;
-  logic  [                         1:0] credit_r;
+  logic snap_empty;
+  logic snap_full;
+  logic snap_take;
+  beat_t fold_beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(FOLD_CREDITS+1)-1:0] snap_count;  // fold credits bound the occupancy
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qlb_fifo #(
+      .WIDTH($bits(snap_t)),
+      .DEPTH(FOLD_CREDITS)
+  ) u_snap_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_snap.valid),
+      .i_data (i_snap),
+      .i_pop  (snap_take),
+      .o_data (snap_head),
+      .o_empty(snap_empty),
+      .o_full (snap_full),
+      .o_count(snap_count)
+  );
 
   always_comb begin
-    fifo_push      = hold_valid_r || command_valid_r || event_valid_r;
-    fifo_push_beat = (command_valid_r && !hold_valid_r) ? command_beat_r : event_beat_r;
+    fold_beat               = '0;
+    fold_beat.user.seq      = snap_head.seq;
+    fold_beat.user.book     = 4'(snap_head.book);
+    fold_beat.user.feed     = 2'(snap_head.feed);
+    fold_beat.record0.price = snap_head.price;
+    if (snap_head.done) begin
+      fold_beat.record0.kind = REC_SLIDE;
+    end else begin
+      fold_beat.record0.kind  = REC_SNAPSHOT;
+      fold_beat.record0.side  = snap_head.side;
+      fold_beat.record0.count = snap_head.count;
+      fold_beat.record0.qty   = snap_head.qty;
+    end
+  end
+
+  // A slide's snapshots must follow its command beat, so snaps wait while
+  // any accepted slide's command beat is still inside the unit.
+  localparam int OWED_W = 3;
+
+  logic [OWED_W-1:0] slide_beats_owed_r;
+  logic              slide_enters;
+  logic              slide_beat_leaves;
+
+  assign slide_enters      = i_meta.valid && shifts_base(i_meta.bcmd);
+  assign slide_beat_leaves = command_valid_r && !hold_valid_r && command_slide_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slide_beats_owed_r <= '0;
+    end else begin
+      slide_beats_owed_r <= slide_beats_owed_r + OWED_W'(slide_enters) - OWED_W'(slide_beat_leaves);
+    end
+  end
+
+  // OUTPUT FIFO
+  // A slot with both beats pushes the command beat first and its event beat
+  // in the next cycle, which is free because slots are two cycles apart. Fold
+  // beats take the cycles that slot beats leave, and carry a mark so that
+  // their pop returns a fold credit instead of a level credit.
+  localparam int LEVEL_DEPTH = LVL_FIFO_DEPTH + FOLD_CREDITS;
+
+  typedef struct packed {
+    logic  fold;
+    beat_t beat;
+  } entry_t;
+
+  logic                               slot_push;
+  logic                               fifo_push;
+  entry_t                             fifo_push_entry;
+  logic                               fifo_pop;
+  entry_t                             fifo_head;
+  logic                               fifo_empty;
+  logic                               fifo_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [$clog2(LEVEL_DEPTH+1)-1:0] fifo_count;  // credits bound the occupancy instead
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [                      1:0] credit_r;
+  logic                               fold_credit_r;
+
+  always_comb begin
+    slot_push = hold_valid_r || command_valid_r || event_valid_r;
+    snap_take = !slot_push && !snap_empty && (slide_beats_owed_r == '0);
+    fifo_push = slot_push || snap_take;
+    if (slot_push) begin
+      fifo_push_entry.fold = 1'b0;
+      fifo_push_entry.beat = (command_valid_r && !hold_valid_r) ? command_beat_r : event_beat_r;
+    end else begin
+      fifo_push_entry.fold = 1'b1;
+      fifo_push_entry.beat = fold_beat;
+    end
   end
 
   qlb_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(LVL_FIFO_DEPTH)
+      .WIDTH($bits(entry_t)),
+      .DEPTH(LEVEL_DEPTH)
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (fifo_push),
-      .i_data (fifo_push_beat),
+      .i_data (fifo_push_entry),
       .i_pop  (fifo_pop),
-      .o_data (fifo_pop_data),
+      .o_data (fifo_head),
       .o_empty(fifo_empty),
       .o_full (fifo_full),
       .o_count(fifo_count)
   );
 
-  assign head_beat    = fifo_pop_data;
   assign o_lvl_tvalid = !fifo_empty;
-  assign o_lvl_tdata  = {head_beat.record1, head_beat.record0};
-  assign o_lvl_tuser  = head_beat.user;
+  assign o_lvl_tdata  = {fifo_head.beat.record1, fifo_head.beat.record0};
+  assign o_lvl_tuser  = fifo_head.beat.user;
   assign fifo_pop     = o_lvl_tvalid && i_lvl_tready;
 
   // CREDIT RETURN
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r <= '0;
+      credit_r      <= '0;
+      fold_credit_r <= 1'b0;
     end else begin
-      credit_r <= 2'(fifo_pop) + 2'(no_beat_r);
+      credit_r      <= 2'(fifo_pop && !fifo_head.fold) + 2'(no_beat_r);
+      fold_credit_r <= fifo_pop && fifo_head.fold;
     end
   end
 
-  assign o_lvl_credit = credit_r;
+  assign o_lvl_credit  = credit_r;
+  assign o_fold_credit = fold_credit_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_slot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meta.valid |=> !i_meta.valid)
   else $error("qlb_best: slots closer than two cycles");
+  a_slide_occ_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_occ.valid && i_slide_occ.valid |-> (i_occ.side != i_slide_occ.side))
+  else $error("qlb_best: two occupancy updates of one side in a cycle");
+  a_occ_with_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_occ.valid |-> i_upd.valid)
+  else $error("qlb_best: slot occupancy update without its level update");
   a_update_pairs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_upd.valid == i_occ.valid) &&
-      (!i_upd.valid || ((i_upd.book == i_occ.book) && (i_upd.side == i_occ.side))))
-  else $error("qlb_best: level and occupancy updates out of step");
+      i_upd.valid |-> i_occ.valid && (i_upd.book == i_occ.book) && (i_upd.side == i_occ.side))
+  else $error("qlb_best: level update without its occupancy update");
   a_update_leaf :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_occ.valid |-> (i_occ.leaf_index == i_upd.price[TICK_W-1:LEAF_W]) &&
+      i_upd.valid |-> (i_occ.leaf_index == i_upd.price[TICK_W-1:LEAF_W]) &&
       (i_occ.leaf[i_upd.price[LEAF_W-1:0]] == (i_upd.count != '0)))
   else $error("qlb_best: occupancy bit disagrees with the level count");
+  a_update_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd.valid |-> i_meta.valid || stage1_r.meta.valid)
+  else $error("qlb_best: level update outside a slot would give no record");
   a_update_book :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_meta.valid || stage1_r.meta.valid) && i_upd.valid |->
@@ -428,9 +603,44 @@ module qlb_best
   else $error("qlb_best: level beat changed while stalled");
   a_flags_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fifo_push |-> !(fifo_push_beat.user.flags[FLAG_LOCKED] &&
-                      fifo_push_beat.user.flags[FLAG_CROSSED]))
+      fifo_push |-> !(fifo_push_entry.beat.user.flags[FLAG_LOCKED] &&
+                      fifo_push_entry.beat.user.flags[FLAG_CROSSED]))
   else $error("qlb_best: book both locked and crossed");
+  a_window_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_r.meta.valid |-> !$isunknown(
+      i_window
+  ))
+  else $error("qlb_best: window flags unknown in a slot");
+  a_slide_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slide_enters |-> (i_meta.bcmd.shift[LEAF_W-1:0] == '0))
+  else $error("qlb_best: slide shift not a multiple of a leaf word");
+  a_slide_beats_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (slide_beats_owed_r <= OWED_W'(3)) && !(slide_beat_leaves && (slide_beats_owed_r == '0)))
+  else $error("qlb_best: slide command beats miscounted");
+  a_snap_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap.valid |-> !$isunknown(i_snap))
+  else $error("qlb_best: snap with unknown fields");
+  a_snap_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap.valid |-> !snap_full)
+  else $error("qlb_best: snap sent without a fold credit");
+
+  localparam int FOLDS_W = $clog2(FOLD_CREDITS + 1) + 1;
+
+  logic [FOLDS_W-1:0] folds_out_r;  // snaps taken, fold credits not yet returned
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      folds_out_r <= '0;
+    end else begin
+      folds_out_r <= folds_out_r + FOLDS_W'(i_snap.valid) - FOLDS_W'(o_fold_credit);
+    end
+  end
+
+  a_fold_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) folds_out_r <= FOLDS_W'(FOLD_CREDITS))
+  else $error("qlb_best: more fold beats outstanding than fold credits");
   a_token_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_token.valid |-> !$isunknown(o_token))
   else $error("qlb_best: token with unknown fields");

@@ -1,14 +1,15 @@
 // Best-level search of one side after each occupancy update.
 module qlb_best_search
   import qlb_pkg::*;
-(
+#(
+    parameter side_e SIDE = SIDE_BID
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
-    input  occ_upd_t                 i_occ,
+    input  occ_upd_t                 i_occ,        // updates of this side only
     input  logic     [SUMMARY_W-1:0] i_base_leaf,  // window base block of i_occ.book
     output logic                     o_valid,
     output book_t                    o_book,
-    output side_e                    o_side,
     output logic                     o_found,
     output tick_t                    o_offset      // best level counted from the window base
 );
@@ -48,7 +49,6 @@ module qlb_best_search
 
   logic         occ_valid_r;
   book_t        occ_book_r;
-  side_e        occ_side_r;
   block_index_t occ_leaf_index_r;
   leaf_t        occ_leaf_r;
   block_index_t occ_base_leaf_r;
@@ -61,7 +61,7 @@ module qlb_best_search
     end
     low_blocks  = i_occ.summary & below_base;
     high_blocks = i_occ.summary & ~below_base;
-    if (i_occ.side == SIDE_BID) begin
+    if (SIDE == SIDE_BID) begin
       first_nxt  = low_blocks;
       second_nxt = high_blocks;
     end else begin
@@ -80,7 +80,6 @@ module qlb_best_search
 
   always_ff @(posedge i_clk) begin
     occ_book_r       <= i_occ.book;
-    occ_side_r       <= i_occ.side;
     occ_leaf_index_r <= i_occ.leaf_index;
     occ_leaf_r       <= i_occ.leaf;
     occ_base_leaf_r  <= i_base_leaf;
@@ -97,12 +96,8 @@ module qlb_best_search
   block_index_t                  best_block;
   logic         [RAM_ADDR_W-1:0] leaf_addr;
   logic         [RAM_ADDR_W-1:0] write_addr;
-  logic                          bid_wr_en;
-  logic                          ask_wr_en;
-  logic                          bid_rd_en;
-  logic                          ask_rd_en;
-  leaf_t                         bid_rd_data;
-  leaf_t                         ask_rd_data;
+  logic                          rd_en;
+  leaf_t                         rd_data;
 
   qlb_best_msb #(
       .WIDTH(SUMMARY_BITS)
@@ -121,7 +116,7 @@ module qlb_best_search
   );
 
   assign turned_index = first_any ? first_index : second_index;
-  assign best_block   = (occ_side_r == SIDE_ASK) ? ~turned_index : turned_index;
+  assign best_block   = (SIDE == SIDE_ASK) ? ~turned_index : turned_index;
   assign leaf_addr    = {occ_book_r, best_block};
   assign write_addr   = {occ_book_r, occ_leaf_index_r};
 
@@ -129,40 +124,23 @@ module qlb_best_search
   // the read of its own search. That search takes it from the forward path,
   // and the next update is written only after the read, so each search sees
   // exactly the occupancy after its own update.
-  assign bid_wr_en    = occ_valid_r && (occ_side_r == SIDE_BID);
-  assign ask_wr_en    = occ_valid_r && (occ_side_r == SIDE_ASK);
-  assign bid_rd_en    = bid_wr_en && (first_any || second_any);
-  assign ask_rd_en    = ask_wr_en && (first_any || second_any);
+  assign rd_en        = occ_valid_r && (first_any || second_any);
 
   qlb_ram_1r1w #(
       .WIDTH(LEAF_BITS),
       .DEPTH(RAM_DEPTH)
-  ) u_bid_leaf (
+  ) u_leaf (
       .i_clk    (i_clk),
-      .i_rd_en  (bid_rd_en),
+      .i_rd_en  (rd_en),
       .i_rd_addr(leaf_addr),
-      .o_rd_data(bid_rd_data),
-      .i_wr_en  (bid_wr_en),
-      .i_wr_addr(write_addr),
-      .i_wr_data(occ_leaf_r)
-  );
-
-  qlb_ram_1r1w #(
-      .WIDTH(LEAF_BITS),
-      .DEPTH(RAM_DEPTH)
-  ) u_ask_leaf (
-      .i_clk    (i_clk),
-      .i_rd_en  (ask_rd_en),
-      .i_rd_addr(leaf_addr),
-      .o_rd_data(ask_rd_data),
-      .i_wr_en  (ask_wr_en),
+      .o_rd_data(rd_data),
+      .i_wr_en  (occ_valid_r),
       .i_wr_addr(write_addr),
       .i_wr_data(occ_leaf_r)
   );
 
   logic search_valid_r;
   book_t search_book_r;
-  side_e search_side_r;
   logic search_found_r;
   logic search_forward_r;
   leaf_t search_leaf_r;
@@ -178,7 +156,6 @@ module qlb_best_search
 
   always_ff @(posedge i_clk) begin
     search_book_r     <= occ_book_r;
-    search_side_r     <= occ_side_r;
     search_found_r    <= first_any || second_any;
     search_forward_r  <= (best_block == occ_leaf_index_r);
     search_leaf_r     <= occ_leaf_r;
@@ -193,14 +170,8 @@ module qlb_best_search
   logic  [LEAF_W-1:0] best_bit;
 
   always_comb begin
-    if (search_forward_r) begin
-      read_leaf = search_leaf_r;
-    end else if (search_side_r == SIDE_BID) begin
-      read_leaf = bid_rd_data;
-    end else begin
-      read_leaf = ask_rd_data;
-    end
-    turned_leaf = (search_side_r == SIDE_ASK) ? reverse_leaf(read_leaf) : read_leaf;
+    read_leaf   = search_forward_r ? search_leaf_r : rd_data;
+    turned_leaf = (SIDE == SIDE_ASK) ? reverse_leaf(read_leaf) : read_leaf;
   end
 
   qlb_best_msb #(
@@ -211,19 +182,17 @@ module qlb_best_search
       .o_index(leaf_index)
   );
 
-  assign best_bit = (search_side_r == SIDE_ASK) ? ~leaf_index : leaf_index;
+  assign best_bit = (SIDE == SIDE_ASK) ? ~leaf_index : leaf_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid  <= 1'b0;
       o_book   <= '0;
-      o_side   <= SIDE_BID;
       o_found  <= 1'b0;
       o_offset <= '0;
     end else begin
       o_valid  <= search_valid_r;
       o_book   <= search_book_r;
-      o_side   <= search_side_r;
       o_found  <= search_found_r;
       o_offset <= search_found_r ? {search_position_r, best_bit} : '0;
     end
@@ -231,6 +200,9 @@ module qlb_best_search
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_own_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_occ.valid |-> (i_occ.side == SIDE))
+  else $error("qlb_best_search: update of the other side");
   a_leaf_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       search_valid_r && search_found_r |-> !$isunknown(

@@ -2,53 +2,59 @@
 module qlb_cfg
   import qlb_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // AXI4-LITE
-    input  logic                        s_axil_awvalid,
-    output logic                        s_axil_awready,
-    input  logic      [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic                        s_axil_wvalid,
-    output logic                        s_axil_wready,
-    input  logic      [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic      [            3:0] s_axil_wstrb,
-    output logic                        s_axil_bvalid,
-    input  logic                        s_axil_bready,
-    output logic      [            1:0] s_axil_bresp,
-    input  logic                        s_axil_arvalid,
-    output logic                        s_axil_arready,
-    input  logic      [AXIL_ADDR_W-1:0] s_axil_araddr,
-    output logic                        s_axil_rvalid,
-    input  logic                        s_axil_rready,
-    output logic      [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic      [            1:0] s_axil_rresp,
-    output logic                        o_irq,
+    input  logic                          s_axil_awvalid,
+    output logic                          s_axil_awready,
+    input  logic        [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                          s_axil_wvalid,
+    output logic                          s_axil_wready,
+    input  logic        [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic        [            3:0] s_axil_wstrb,
+    output logic                          s_axil_bvalid,
+    input  logic                          s_axil_bready,
+    output logic        [            1:0] s_axil_bresp,
+    input  logic                          s_axil_arvalid,
+    output logic                          s_axil_arready,
+    input  logic        [AXIL_ADDR_W-1:0] s_axil_araddr,
+    output logic                          s_axil_rvalid,
+    input  logic                          s_axil_rready,
+    output logic        [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic        [            1:0] s_axil_rresp,
+    output logic                          o_irq,
     // INGRESS
-    output logic      [  NUM_FEEDS-1:0] o_resync,
-    output logic                        o_bcmd_valid,
-    output bcmd_t                       o_bcmd,
-    input  logic                        i_bcmd_accept,
-    input  logic      [  NUM_FEEDS-1:0] i_bcmd_empty,
-    input  cmd_done_t                   i_bcmd_done,
-    input  book_vec_t                   i_bound,
-    input  feed_t     [  NUM_BOOKS-1:0] i_book_feed,
-    input  logic                        i_init_done,
+    output logic        [  NUM_FEEDS-1:0] o_resync,
+    output logic                          o_bcmd_valid,
+    output bcmd_t                         o_bcmd,
+    input  logic                          i_bcmd_accept,
+    input  logic        [  NUM_FEEDS-1:0] i_bcmd_empty,
+    input  cmd_done_t                     i_bcmd_done,
+    input  book_vec_t                     i_bound,
+    input  feed_t       [  NUM_BOOKS-1:0] i_book_feed,
+    input  logic                          i_init_done,
     // SCHED
-    output logic                        o_scmd_valid,
-    output scmd_t                       o_scmd,
-    input  logic                        i_scmd_accept,
-    input  logic      [  NUM_FEEDS-1:0] i_scmd_empty,
-    input  cmd_done_t                   i_scmd_done,
-    output prm_wr_t                     o_prm_wr,
-    input  logic                        i_prm_wr_done,
-    input  logic                        i_prm_wr_ok,
-    output strike_t                     o_state_strike,
-    input  logic      [           31:0] i_state,
-    input  gen_t      [  NUM_BOOKS-1:0] i_gen,
-    input  book_vec_t                   i_active_bank,
+    output logic                          o_scmd_valid,
+    output scmd_t                         o_scmd,
+    input  logic                          i_scmd_accept,
+    input  logic        [  NUM_FEEDS-1:0] i_scmd_empty,
+    input  cmd_done_t                     i_scmd_done,
+    output prm_wr_t                       o_prm_wr,
+    input  logic                          i_prm_wr_done,
+    input  logic                          i_prm_wr_ok,
+    output strike_t                       o_state_strike,
+    input  logic        [           31:0] i_state,
+    input  gen_t        [  NUM_BOOKS-1:0] i_gen,
+    input  book_vec_t                     i_active_bank,
+    // WINDOW SLIDES
+    output logic        [    GUARD_W-1:0] o_guard_slots,
+    input  slide_stat_t                   i_slide_stat,
+    input  logic                          i_slide_done,
+    input  logic                          i_slot_hold,
+    input  cmd_done_t                     i_slide_cmd_done,
     // STATUS AND COUNTS
-    input  book_vec_t                   i_stale,
-    input  cnt_evt_t  [NUM_CNT_SRC-1:0] i_cnt
+    input  book_vec_t                     i_stale,
+    input  cnt_evt_t    [NUM_CNT_SRC-1:0] i_cnt
 );
 
   // REGISTER MAP
@@ -66,6 +72,10 @@ module qlb_cfg
   localparam word_addr_t ADDR_BOUND = word_addr_t'('h020 >> 2);
   localparam word_addr_t ADDR_BCMD_DONE = word_addr_t'('h024 >> 2);
   localparam word_addr_t ADDR_SCMD_DONE = word_addr_t'('h028 >> 2);
+  localparam word_addr_t ADDR_SLIDE_STATUS = word_addr_t'('h02C >> 2);
+  localparam word_addr_t ADDR_GUARD = word_addr_t'('h030 >> 2);
+  localparam word_addr_t ADDR_SLIDE_CNT = word_addr_t'('h034 >> 2);
+  localparam word_addr_t ADDR_GUARD_CNT = word_addr_t'('h038 >> 2);
   localparam word_addr_t ADDR_BCMD_SEQ_LO = word_addr_t'('h040 >> 2);
   localparam word_addr_t ADDR_BCMD_SEQ_HI = word_addr_t'('h044 >> 2);
   localparam word_addr_t ADDR_BCMD_INSTR = word_addr_t'('h048 >> 2);
@@ -87,7 +97,8 @@ module qlb_cfg
   localparam word_addr_t ADDR_PRM_STATE = word_addr_t'('h09C >> 2);
 
   // Writable bits
-  localparam logic [31:0] MASK_IRQ = 32'h0000_00FF;
+  localparam logic [31:0] MASK_IRQ = 32'h0000_01FF;
+  localparam logic [31:0] MASK_GUARD = 32'h0000_00FF;
   localparam logic [31:0] MASK_BCMD_SHIFT = 32'h0000_1FFF;
   localparam logic [31:0] MASK_SCMD_TARGET = 32'h0000_0FFF;
   localparam logic [31:0] MASK_SCMD_MASK = 32'h0000_FFFF;
@@ -97,11 +108,12 @@ module qlb_cfg
   localparam logic [31:0] ID_VALUE = 32'h514C_4231;
   localparam logic [31:0] SIZE0_VALUE = {8'd0, 8'(NUM_LANES), 8'(NUM_FEEDS), 8'(NUM_BOOKS)};
   localparam logic [31:0] SIZE1_VALUE = {16'(NUM_TICKS), 16'(NUM_STRIKES)};
+  localparam logic [31:0] GUARD_RESET = 32'd16;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  localparam int NUM_IRQ = 8;
+  localparam int NUM_IRQ = 9;
   localparam int IRQ_STALE = 0;
   localparam int IRQ_GAP = 1;
   localparam int IRQ_OLD = 2;
@@ -110,6 +122,7 @@ module qlb_cfg
   localparam int IRQ_CMD_REJECT = 5;
   localparam int IRQ_BCMD_DONE = 6;
   localparam int IRQ_SCMD_DONE = 7;
+  localparam int IRQ_SLIDE_DONE = 8;
 
   localparam int NUM_FEED_COUNTERS = NUM_FEEDS * NUM_FEED_CNT;
   localparam int NUM_BOOK_COUNTERS = NUM_BOOKS * NUM_BOOK_CNT;
@@ -141,6 +154,7 @@ module qlb_cfg
   logic [31:0] prm_whi_r;
   logic [31:0] irq_enable_r;
   logic [31:0] irq_status_r;
+  logic [31:0] guard_r;
   logic [31:0] bcmd_done_r;
   logic [31:0] scmd_done_r;
 
@@ -239,6 +253,7 @@ module qlb_cfg
       prm_wlo_r        <= '0;
       prm_whi_r        <= '0;
       irq_enable_r     <= '0;
+      guard_r          <= GUARD_RESET;
     end else begin
       counter_clear_r <= 1'b0;
       resync_r        <= '0;
@@ -265,6 +280,7 @@ module qlb_cfg
                 counter_clear_r <= write_data[8];
               end
               ADDR_IRQ_ENABLE: irq_enable_r <= merge(irq_enable_r, w_data_r, write_mask & MASK_IRQ);
+              ADDR_GUARD: guard_r <= merge(guard_r, w_data_r, write_mask & MASK_GUARD);
               ADDR_BCMD_SEQ_LO: bcmd_seq_lo_r <= merge(bcmd_seq_lo_r, w_data_r, write_mask);
               ADDR_BCMD_SEQ_HI: bcmd_seq_hi_r <= merge(bcmd_seq_hi_r, w_data_r, write_mask);
               ADDR_BCMD_INSTR: bcmd_instr_r <= merge(bcmd_instr_r, w_data_r, write_mask);
@@ -395,6 +411,7 @@ module qlb_cfg
   end
 
   assign o_state_strike = strike_t'(prm_strike_r[11:0]);
+  assign o_guard_slots  = guard_r[GUARD_W-1:0];
 
   // COUNTERS
   // The counts and COUNTER_CLEAR are registered together, so a clear and a
@@ -448,6 +465,32 @@ module qlb_cfg
     end
   end
 
+  // Slide and guard counts
+  logic        slide_done_r;
+  logic        slot_hold_r;
+  logic [31:0] slide_count_r;
+  logic [31:0] guard_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slide_done_r <= 1'b0;
+      slot_hold_r  <= 1'b0;
+    end else begin
+      slide_done_r <= i_slide_done;
+      slot_hold_r  <= i_slot_hold;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || counter_clear_delay_r) begin
+      slide_count_r <= '0;
+      guard_count_r <= '0;
+    end else begin
+      slide_count_r <= sat_add(slide_count_r, INCREMENT_W'(slide_done_r));
+      guard_count_r <= sat_add(guard_count_r, INCREMENT_W'(slot_hold_r));
+    end
+  end
+
   for (genvar b = 0; b < NUM_BOOKS; b++) begin : g_book_count
     for (genvar k = 0; k < NUM_BOOK_CNT; k++) begin : g_k
       logic [INCREMENT_W-1:0] hits;
@@ -463,6 +506,26 @@ module qlb_cfg
       end
     end
   end
+
+  // BOOK-COMMAND REPORTS
+  // Ingress reports a command one cycle after its slot enters the order table.
+  // The ladder decides a slide as the slot leaves the order table, which is
+  // BCMD_REPORT_LAG cycles later. Ingress reports are delayed to match, so both
+  // sources report in slot order and BCMD_DONE holds the latest command.
+  localparam int BCMD_REPORT_LAG = 4;
+
+  cmd_done_t [BCMD_REPORT_LAG-1:0] bcmd_report_r;
+  cmd_done_t                       bcmd_report;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bcmd_report_r <= '0;
+    end else begin
+      bcmd_report_r <= {bcmd_report_r[BCMD_REPORT_LAG-2:0], i_bcmd_done};
+    end
+  end
+
+  assign bcmd_report = bcmd_report_r[BCMD_REPORT_LAG-1];
 
   // INTERRUPTS AND DONE REGISTERS
   book_vec_t               stale_prev_r;
@@ -485,10 +548,12 @@ module qlb_cfg
         endcase
       end
     end
-    irq_set[IRQ_CMD_REJECT] = (i_bcmd_done.valid && (i_bcmd_done.status != CMD_ST_OK))
+    irq_set[IRQ_CMD_REJECT] = (bcmd_report.valid && (bcmd_report.status != CMD_ST_OK))
+                           || (i_slide_cmd_done.valid && (i_slide_cmd_done.status != CMD_ST_OK))
                            || (i_scmd_done.valid && (i_scmd_done.status != CMD_ST_OK));
-    irq_set[IRQ_BCMD_DONE] = i_bcmd_done.valid;
+    irq_set[IRQ_BCMD_DONE] = bcmd_report.valid || i_slide_cmd_done.valid;
     irq_set[IRQ_SCMD_DONE] = i_scmd_done.valid;
+    irq_set[IRQ_SLIDE_DONE] = i_slide_done;
     // Set wins over clear
     irq_status_nxt = (irq_status_r & ~irq_clear) | 32'(irq_set);
     irq_enable_nxt = (write_go && (aw_addr_r == ADDR_IRQ_ENABLE)) ?
@@ -506,8 +571,13 @@ module qlb_cfg
       stale_prev_r <= i_stale;
       irq_status_r <= irq_status_nxt;
       irq_r        <= |(irq_status_nxt & irq_enable_nxt);
-      if (i_bcmd_done.valid) begin
-        bcmd_done_r <= {1'b1, 19'd0, 4'(i_bcmd_done.status), i_bcmd_done.tag};
+      // Only one book command rides a slot, so the two reports never meet
+      // while the lag matches. Ingress wins otherwise, because its report is
+      // the later command.
+      if (bcmd_report.valid) begin
+        bcmd_done_r <= {1'b1, 19'd0, 4'(bcmd_report.status), bcmd_report.tag};
+      end else if (i_slide_cmd_done.valid) begin
+        bcmd_done_r <= {1'b1, 19'd0, 4'(i_slide_cmd_done.status), i_slide_cmd_done.tag};
       end
       if (i_scmd_done.valid) begin
         scmd_done_r <= {1'b1, 19'd0, 4'(i_scmd_done.status), i_scmd_done.tag};
@@ -578,6 +648,14 @@ module qlb_cfg
         ADDR_BOUND:       misc_word = 32'(i_bound);
         ADDR_BCMD_DONE:   misc_word = bcmd_done_r;
         ADDR_SCMD_DONE:   misc_word = scmd_done_r;
+        ADDR_SLIDE_STATUS: begin
+          misc_word = {
+            8'd0, 4'(i_slide_stat.walk_book), 3'd0, i_slide_stat.walking, 16'(i_slide_stat.pending)
+          };
+        end
+        ADDR_GUARD:       misc_word = guard_r;
+        ADDR_SLIDE_CNT:   misc_word = slide_count_r;
+        ADDR_GUARD_CNT:   misc_word = guard_count_r;
         ADDR_BCMD_SEQ_LO: misc_word = bcmd_seq_lo_r;
         ADDR_BCMD_SEQ_HI: misc_word = bcmd_seq_hi_r;
         ADDR_BCMD_INSTR:  misc_word = bcmd_instr_r;
@@ -685,6 +763,10 @@ module qlb_cfg
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(unit_requests))
   else $error("qlb_cfg: more than one unit request at a time");
+  a_reports_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(bcmd_report.valid && i_slide_cmd_done.valid))
+  else $error("qlb_cfg: slide report and book-command report in one cycle");
 `endif
 
 endmodule

@@ -14,7 +14,9 @@ module qlb_delta_lane
     /* verilator lint_off UNUSEDSIGNAL */  // window fields are for qlb_sched
     input  prm_wr_t                          i_prm_wr,
     /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // adds and removals alike drop results in flight
     input  strike_evt_t                      i_strike_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
     output lane_result_t                     o_result,
     output logic                             o_emit,
     output delta_t                           o_call,
@@ -35,7 +37,6 @@ module qlb_delta_lane
 
   typedef struct packed {
     strike_t                  strike;
-    addcnt_t                  addcnt;
     logic                     force_emit;
     logic [DISPATCH_ID_W-1:0] dispatch_id;
   } stage_t;
@@ -55,29 +56,48 @@ module qlb_delta_lane
     return value[D1_W-1:0];
   endfunction
 
+  // An add or removal of a strike drops every result of it still in the lane
+  logic [BLOCK_STRIKES-1:0] evt_mask;
+
+  assign evt_mask = i_strike_evt.valid ? i_strike_evt.mask : '0;
+
+  function automatic logic evt_hit(block_t block, logic [BLOCK_STRIKES-1:0] mask, strike_t strike);
+    return (block == strike[STRIKE_W-1:BSTRIKE_W]) && mask[strike[BSTRIKE_W-1:0]];
+  endfunction
+
   // STAGE PIPELINE
-  stage_t                  stage_r [1:FILTER_STAGE];
+  // valid_r steps the datapath and live_r says the result still counts
+  stage_t                  stage_r     [1:FILTER_STAGE];
   logic   [FILTER_STAGE:1] valid_r;
+  logic   [FILTER_STAGE:1] live_r;
+  logic                    filter_live;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      live_r  <= '0;
     end else begin
-      valid_r <= {valid_r[FILTER_STAGE-1:1], i_req.valid};
+      valid_r   <= {valid_r[FILTER_STAGE-1:1], i_req.valid};
+      live_r[1] <= i_req.valid && !evt_hit(i_strike_evt.block, evt_mask, i_req.strike);
+      for (int k = 2; k <= FILTER_STAGE; k++) begin
+        live_r[k] <= live_r[k-1] && !evt_hit(i_strike_evt.block, evt_mask, stage_r[k-1].strike);
+      end
     end
   end
+
+  assign filter_live = live_r[FILTER_STAGE] && !evt_hit(
+      i_strike_evt.block, evt_mask, stage_r[FILTER_STAGE].strike
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_req.valid) begin
       stage_r[1].strike      <= i_req.strike;
-      stage_r[1].addcnt      <= i_req.addcnt;
       stage_r[1].force_emit  <= i_req.force_emit;
       stage_r[1].dispatch_id <= i_dispatch_id;
     end
     for (int k = 2; k <= FILTER_STAGE; k++) begin
       if (valid_r[k-1]) begin
         stage_r[k].strike      <= stage_r[k-1].strike;
-        stage_r[k].addcnt      <= stage_r[k-1].addcnt;
         stage_r[k].force_emit  <= stage_r[k-1].force_emit;
         stage_r[k].dispatch_id <= stage_r[k-1].dispatch_id;
       end
@@ -241,12 +261,11 @@ module qlb_delta_lane
       .i_rd_valid   (valid_r[READ_STAGE]),
       .i_rd_strike  (stage_r[READ_STAGE].strike),
       .i_valid      (valid_r[FILTER_STAGE]),
+      .i_live       (filter_live),
       .i_strike     (stage_r[FILTER_STAGE].strike),
-      .i_addcnt     (stage_r[FILTER_STAGE].addcnt),
       .i_force_emit (stage_r[FILTER_STAGE].force_emit),
       .i_dispatch_id(stage_r[FILTER_STAGE].dispatch_id),
       .i_call       (call),
-      .i_strike_evt (i_strike_evt),
       .o_result     (o_result),
       .o_emit       (o_emit),
       .o_call       (o_call),
@@ -267,6 +286,8 @@ module qlb_delta_lane
   a_cdf_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cdf_valid == valid_r[FILTER_STAGE])
   else $error("qlb_delta_lane: CDF out of step with the stage pipeline");
+  a_live_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (live_r & ~valid_r) == '0);
 `endif
 
 endmodule

@@ -37,11 +37,11 @@ module qlb_ingress
   typedef logic [PUSH_STAMP_W-1:0] push_stamp_t;
 
   typedef struct packed {
-    push_stamp_t          push_stamp;  // book-command pushes of its feed before it
-    logic                 resync;      // first beat of its feed after a RESYNC
-    feed_t                feed;
-    logic [EV_USER_W-1:0] user;
-    logic [EV_DATA_W-1:0] data;
+    push_stamp_t [NUM_FEEDS-1:0] push_stamp;  // book-command pushes of each feed before it
+    logic [NUM_FEEDS-1:0]        resync;      // RESYNC pending for each feed
+    feed_t                       feed;
+    logic [EV_USER_W-1:0]        user;
+    logic [EV_DATA_W-1:0]        data;
   } beat_t;
 
   typedef struct packed {
@@ -49,37 +49,35 @@ module qlb_ingress
     bcmd_t cmd;
   } bcmd_entry_t;
 
-  // PORT AND SKID BUFFER
-  // Every beat is stamped at the port with its feed's push count and a pending
-  // RESYNC, so a book command or RESYNC acts only on beats accepted after it,
-  // even while older beats of the feed still wait in the FIFO.
-  logic                        init_done_r;
-  logic                        skid_ready;
-  logic                        skid_valid;
-  logic                        down_ready;
+  // PORT
+  // Every beat is stamped at the port with the push count and pending RESYNC of
+  // every feed, so a book command or RESYNC acts only on beats accepted after
+  // it, even while older beats of the feed still wait in the FIFO. The stamps
+  // of all feeds are kept because selecting one by TID would put logic behind
+  // the pins.
+  logic                        tready_r;
   logic                        ev_accept;
   beat_t                       port_beat;
-  beat_t                       skid_beat;
   logic        [NUM_FEEDS-1:0] resync_pending_r;
   push_stamp_t                 push_count_r     [NUM_FEEDS];
 
-  assign o_ev_tready = skid_ready && init_done_r;
-  assign ev_accept   = i_ev_tvalid && o_ev_tready;
+  assign o_ev_tready = tready_r;
+  assign ev_accept   = i_ev_tvalid && tready_r;
 
   always_comb begin
-    port_beat.data = i_ev_tdata;
-    port_beat.user = i_ev_tuser;
-    port_beat.feed = feed_t'(i_ev_tid);
-    port_beat.resync = resync_pending_r[i_ev_tid] || i_resync[i_ev_tid];
-    port_beat.push_stamp = push_count_r[i_ev_tid];
+    port_beat.data   = i_ev_tdata;
+    port_beat.user   = i_ev_tuser;
+    port_beat.feed   = feed_t'(i_ev_tid);
+    port_beat.resync = resync_pending_r | i_resync;
+    for (int f = 0; f < NUM_FEEDS; f++) begin
+      port_beat.push_stamp[f] = push_count_r[f];
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_done_r      <= 1'b0;
       resync_pending_r <= '0;
     end else begin
-      init_done_r <= i_init_done;
       for (int f = 0; f < NUM_FEEDS; f++) begin
         if (ev_accept && (i_ev_tid == 2'(f))) begin
           resync_pending_r[f] <= 1'b0;
@@ -90,33 +88,22 @@ module qlb_ingress
     end
   end
 
-  // An empty skid buffer passes the beat straight to the compare stage, so the
-  // event port must be driven from flops.
-  qlb_skid #(
-      .WIDTH($bits(beat_t))
-  ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_ev_tvalid && init_done_r),
-      .o_ready(skid_ready),
-      .i_data (port_beat),
-      .o_valid(skid_valid),
-      .i_ready(down_ready),
-      .o_data (skid_beat)
-  );
-
-  // EVENT FIFO AND ISSUE GATE
+  // EVENT FIFO AND ISSUE REGISTER
+  // A beat goes straight into the issue register when the FIFO is empty and
+  // the register is free, and into the FIFO otherwise, so the event inputs end
+  // at flops and the compare stage reads only the issue register.
   logic                     fifo_push;
   logic                     fifo_pop;
   logic                     fifo_empty;
-  logic                     fifo_full;
+  logic                     fifo_full_unused;
   beat_t                    fifo_head;
-  logic  [FIFO_COUNT_W-1:0] fifo_count_unused;
-  logic                     bypass;
+  logic  [FIFO_COUNT_W-1:0] fifo_count;
+  logic  [FIFO_COUNT_W-1:0] fifo_count_nxt;
+  logic                     cand_valid_r;
+  beat_t                    cand_r;
+  logic                     cand_free;
   logic                     issue;
   logic                     issued_r;
-  logic                     candidate_valid;
-  beat_t                    candidate;
   logic  [    CREDIT_W-1:0] credit_r;
   logic                     credit_ok;
   logic                     app_bcmd_take;
@@ -129,38 +116,70 @@ module qlb_ingress
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (fifo_push),
-      .i_data (skid_beat),
+      .i_data (port_beat),
       .i_pop  (fifo_pop),
       .o_data (fifo_head),
       .o_empty(fifo_empty),
-      .o_full (fifo_full),
-      .o_count(fifo_count_unused)
+      .o_full (fifo_full_unused),
+      .o_count(fifo_count)
   );
 
-  assign candidate_valid = !fifo_empty || skid_valid;
-  assign candidate       = fifo_empty ? skid_beat : fifo_head;
+  assign cand_free      = !cand_valid_r || issue;
+  assign fifo_pop       = cand_free && !fifo_empty;
+  assign fifo_push      = ev_accept && !(cand_free && fifo_empty);
+  assign fifo_count_nxt = fifo_count + FIFO_COUNT_W'(fifo_push) - FIFO_COUNT_W'(fifo_pop);
+
+  // Ready for the next cycle only if the FIFO will have room for its beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tready_r     <= 1'b0;
+      cand_valid_r <= 1'b0;
+    end else begin
+      tready_r <= i_init_done && (fifo_count_nxt != FIFO_COUNT_W'(EV_FIFO_DEPTH));
+      if (cand_free) begin
+        cand_valid_r <= !fifo_empty || ev_accept;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cand_free) begin
+      cand_r <= fifo_empty ? port_beat : fifo_head;
+    end
+  end
+
+  // Issue gate
+  // A slot-hold pulse leaves the next issue opportunity empty, with nothing
+  // issued in that cycle or the one after, whether or not a beat is waiting.
+  logic opportunity;
+  logic hold_owed_r;
+  logic hold_take;
+  logic hold_skip_r;
+
+  assign opportunity = !issued_r && !hold_skip_r;
+  assign hold_take   = opportunity && (hold_owed_r || i_slot_hold);
 
   // A slot that can carry a book command needs a second credit for its beat
   always_comb begin
-    if (!bcmd_empty[candidate.feed]) begin
+    if (!bcmd_empty[cand_r.feed]) begin
       credit_ok = (credit_r >= CREDIT_W'(2));
     end else begin
       credit_ok = (credit_r != '0);
     end
   end
 
-  assign issue      = candidate_valid && !issued_r && credit_ok && !i_slot_hold;
-  assign fifo_pop   = issue && !fifo_empty;
-  assign bypass     = issue && fifo_empty;
-  assign down_ready = fifo_empty || !fifo_full || fifo_pop;
-  assign fifo_push  = skid_valid && down_ready && !bypass;
+  assign issue = cand_valid_r && opportunity && !hold_take && credit_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      issued_r <= 1'b0;
-      credit_r <= CREDIT_W'(LVL_FIFO_DEPTH);
+      issued_r    <= 1'b0;
+      hold_owed_r <= 1'b0;
+      hold_skip_r <= 1'b0;
+      credit_r    <= CREDIT_W'(LVL_FIFO_DEPTH);
     end else begin
       issued_r <= issue;
+      hold_owed_r <= (hold_owed_r || i_slot_hold) && !hold_take;
+      hold_skip_r <= hold_take;
       credit_r <= credit_r + CREDIT_W'(i_lvl_credit) - CREDIT_W'(issue) - CREDIT_W'(app_bcmd_take);
     end
   end
@@ -254,6 +273,7 @@ module qlb_ingress
   feed_t                     cmp_feed;
   seq_t                      cmp_seq;
   logic        [INSTR_W-1:0] cmp_instr;
+  logic                      cmp_resync;
   seq_t                      cmp_head_seq;
   logic                      cmp_head_immediate;
   logic        [INSTR_W-1:0] cmp_head_instr;
@@ -263,15 +283,16 @@ module qlb_ingress
   book_vec_t                 cmp_match;
   book_vec_t                 cmp_head_pair;
 
-  assign cmp_feed   = candidate.feed;
-  assign cmp_seq    = candidate.user[EV_SEQ_LSB+:SEQ_W];
-  assign cmp_instr  = candidate.user[EV_INSTR_LSB+:INSTR_W];
-  assign cmp_head_seq   = bcmd_head[cmp_feed].cmd.seq;
-  assign cmp_head_immediate   = bcmd_head[cmp_feed].cmd.immediate;
-  assign cmp_head_instr = bcmd_head[cmp_feed].cmd.instr;
-  assign cmp_head_book  = bcmd_head[cmp_feed].cmd.book;
+  assign cmp_feed           = cand_r.feed;
+  assign cmp_seq            = cand_r.user[EV_SEQ_LSB+:SEQ_W];
+  assign cmp_instr          = cand_r.user[EV_INSTR_LSB+:INSTR_W];
+  assign cmp_resync         = cand_r.resync[cmp_feed];
+  assign cmp_head_seq       = bcmd_head[cmp_feed].cmd.seq;
+  assign cmp_head_immediate = bcmd_head[cmp_feed].cmd.immediate;
+  assign cmp_head_instr     = bcmd_head[cmp_feed].cmd.instr;
+  assign cmp_head_book      = bcmd_head[cmp_feed].cmd.book;
   // Negative when the head was pushed after the beat
-  assign cmp_push_diff  = candidate.push_stamp - bcmd_head[cmp_feed].push_stamp - 1'b1;
+  assign cmp_push_diff      = cand_r.push_stamp[cmp_feed] - bcmd_head[cmp_feed].push_stamp - 1'b1;
 
   always_comb begin
     for (int b = 0; b < NUM_BOOKS; b++) begin
@@ -306,10 +327,10 @@ module qlb_ingress
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      app_feed_r <= candidate.feed;
-      app_user_r <= candidate.user;
-      app_data_r <= candidate.data;
-      app_baseline_r <= !has_baseline_r[cmp_feed] || candidate.resync;
+      app_feed_r <= cmp_feed;
+      app_user_r <= cand_r.user;
+      app_data_r <= cand_r.data;
+      app_baseline_r <= !has_baseline_r[cmp_feed] || cmp_resync;
       app_seq_equal_r <= (cmp_seq == expected_r[cmp_feed]);
       app_seq_above_r <= (cmp_seq > expected_r[cmp_feed]);
       app_match_r <= cmp_match;
@@ -364,10 +385,10 @@ module qlb_ingress
 
   always_comb begin
     unique case (app_head_kind)
-      BCMD_ADD_INSTR:    app_status = app_head_bound_r ? CMD_ST_BOUND : CMD_ST_OK;
-      BCMD_REMOVE_INSTR: app_status = app_head_feed_ok_r ? CMD_ST_OK : CMD_ST_UNBOUND;
-      BCMD_SLIDE:        app_status = CMD_ST_SLIDE_ARG;  // slides are not built yet
-      BCMD_STALE_CLEAR:  app_status = app_head_feed_ok_r ? CMD_ST_OK : CMD_ST_UNBOUND;
+      BCMD_ADD_INSTR: app_status = app_head_bound_r ? CMD_ST_BOUND : CMD_ST_OK;
+      BCMD_REMOVE_INSTR, BCMD_SLIDE, BCMD_STALE_CLEAR: begin
+        app_status = app_head_feed_ok_r ? CMD_ST_OK : CMD_ST_UNBOUND;
+      end
     endcase
     app_bcmd_ok = (app_status == CMD_ST_OK);
     app_bcmd_add = app_bcmd_take && app_bcmd_ok && (app_head_kind == BCMD_ADD_INSTR);
@@ -455,37 +476,49 @@ module qlb_ingress
     end
   end
 
+  // SLOT
+  // The slot leaves the apply logic unregistered and the order table registers
+  // it on entry, so the issue register at the port adds no cycle. Valid and the
+  // order ID come straight from flops, because the order table addresses its
+  // RAM with them in this cycle.
+  always_comb begin
+    o_slot             = '0;
+    o_slot.valid       = app_valid_r;
+    o_slot.feed        = app_feed;
+    o_slot.seq         = app_user_r[EV_SEQ_LSB+:SEQ_W];
+    o_slot.seq_ok      = app_valid_r && app_seq_ok;
+    o_slot.apply       = app_valid_r && app_book_apply;
+    o_slot.book        = app_book;
+    o_slot.ev_type     = ev_type_e'(app_type);
+    o_slot.order_id    = app_data_r[EV_ID_LSB+:ORDER_ID_W];
+    o_slot.side        = side_e'(app_user_r[EV_SIDE_BIT]);
+    o_slot.price       = app_data_r[EV_PRICE_LSB+:PRICE_W];
+    o_slot.qty         = app_data_r[EV_QTY_LSB+:QTY_W];
+    o_slot.stale_set   = (app_valid_r && app_gap) ? app_feed_books : '0;
+    o_slot.bcmd.valid  = app_bcmd_take;
+    o_slot.bcmd.ok     = app_bcmd_take && app_bcmd_ok;
+    o_slot.bcmd.status = app_status;
+    o_slot.bcmd.kind   = app_head_kind;
+    o_slot.bcmd.book   = app_head_book;
+    o_slot.bcmd.base   = app_head_base;
+    o_slot.bcmd.shift  = app_head_shift;
+    o_slot.bcmd.tag    = app_head_tag;
+  end
+
+  // COMMAND REPORTS AND COUNTS
+  // The ladder reports a slide that passes here, once it has decided it.
+  logic app_bcmd_report;
+
+  assign app_bcmd_report = app_bcmd_take && !(app_bcmd_ok && (app_head_kind == BCMD_SLIDE));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_slot         <= '0;
       o_bcmd_done    <= '0;
       o_cnt_feed     <= '0;
       o_cnt_cmd      <= '0;
       count_second_r <= '0;
     end else begin
-      o_slot.valid      <= app_valid_r;
-      o_slot.bcmd.valid <= app_bcmd_take;
-      if (app_valid_r) begin
-        o_slot.feed        <= app_feed;
-        o_slot.seq         <= app_user_r[EV_SEQ_LSB+:SEQ_W];
-        o_slot.seq_ok      <= app_seq_ok;
-        o_slot.apply       <= app_book_apply;
-        o_slot.book        <= app_book;
-        o_slot.ev_type     <= ev_type_e'(app_type);
-        o_slot.order_id    <= app_data_r[EV_ID_LSB+:ORDER_ID_W];
-        o_slot.side        <= side_e'(app_user_r[EV_SIDE_BIT]);
-        o_slot.price       <= app_data_r[EV_PRICE_LSB+:PRICE_W];
-        o_slot.qty         <= app_data_r[EV_QTY_LSB+:QTY_W];
-        o_slot.stale_set   <= app_gap ? app_feed_books : '0;
-        o_slot.bcmd.ok     <= app_bcmd_take && app_bcmd_ok;
-        o_slot.bcmd.status <= app_status;
-        o_slot.bcmd.kind   <= app_head_kind;
-        o_slot.bcmd.book   <= app_head_book;
-        o_slot.bcmd.base   <= app_head_base;
-        o_slot.bcmd.shift  <= app_head_shift;
-        o_slot.bcmd.tag    <= app_head_tag;
-      end
-      o_bcmd_done.valid  <= app_bcmd_take;
+      o_bcmd_done.valid  <= app_bcmd_report;
       o_bcmd_done.tag    <= app_head_tag;
       o_bcmd_done.status <= app_status;
       o_cnt_cmd.valid    <= app_bcmd_take && !app_bcmd_ok;
@@ -518,6 +551,19 @@ module qlb_ingress
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) app_bcmd_take |-> !bcmd_empty[app_feed])
   else $error("qlb_ingress: book command taken from an empty FIFO");
+  a_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fifo_push |-> (fifo_count != FIFO_COUNT_W'(EV_FIFO_DEPTH)))
+  else $error("qlb_ingress: beat accepted with the event FIFO full");
+  a_fifo_behind_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_empty |-> cand_valid_r)
+  else $error("qlb_ingress: beats wait in the FIFO with the issue register empty");
+  a_hold_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_hold |=> !i_slot_hold)
+  else $error("qlb_ingress: slot-hold pulses in consecutive cycles");
+  a_hold_slot_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_take |-> !issue ##1 !issue)
+  else $error("qlb_ingress: slot issued while held");
 `endif
 
 endmodule

@@ -10,17 +10,23 @@ module qlb_order_table
     // Cycle A of a slot carries o_meta, o_cnt and the first operation, cycle B the second
     output slot_meta_t o_meta,
     output lop_t       o_lop,
-    output cnt_evt_t   o_cnt
+    output cnt_evt_t   o_cnt,
+    // SLIDE WALK
+    input  slide_req_t i_slide_req,
+    output rb_add_t    o_rb_add,
+    output walk_done_t o_walk_done,
+    output logic       o_walk_active,
+    output book_t      o_walk_book
 );
 
-  localparam int NUM_HALVES = 2;
   localparam int ROW_W = $bits(ot_row_t);
   localparam int FREE_W = $clog2(NUM_WAYS + 1);
 
   typedef logic [FREE_W-1:0] free_cnt_t;
 
   // Every cycle after the sweep issues one operation, the slot's event or a
-  // walk step. An operation reads at cycle r, compares at r+1, resolves at
+  // walk step. A walk step reads the retire index, or the scan index while a
+  // slide is built. An operation reads at cycle r, compares at r+1, resolves at
   // r+2 and writes at r+3. The compare forwards the rows of operations r-2
   // and r-3, and the resolve takes the row of operation r-1, so every
   // operation works on the newest row. Events are never consecutive, so the
@@ -36,6 +42,8 @@ module qlb_order_table
   logic op_event;
   logic op_walk;
   logic op_valid;
+  logic walk_scan;
+  set_idx_t scan_idx;
   set_idx_t rd_idx[NUM_HALVES];
   logic [ROW_W-1:0] rd_data[NUM_HALVES];
   logic [NUM_HALVES-1:0] fwd_new_nxt;
@@ -48,6 +56,7 @@ module qlb_order_table
   set_idx_t c_idx_r[NUM_HALVES];
   logic [NUM_HALVES-1:0] c_fwd_new_r;  // row of the operation now resolving
   logic [NUM_HALVES-1:0] c_fwd_old_r;  // row being written
+  set_idx_t c_offset[NUM_HALVES];  // index from the start of the build's pass
 
   // Resolve stage registers
   logic x_valid_r;
@@ -62,6 +71,7 @@ module qlb_order_table
   way_vec_t x_live_r[NUM_HALVES];
   way_vec_t x_adv_eq_r[NUM_HALVES];
   ot_qty_cmp_t x_qty_r[NUM_HALVES][NUM_WAYS];
+  set_idx_t x_offset_r[NUM_HALVES];
   logic x_qty_zero_r;
   epoch_t x_epoch_r;
 
@@ -75,21 +85,38 @@ module qlb_order_table
 
   // Per-book epochs
   epoch_t epoch_r[NUM_BOOKS];
+  epoch_t [NUM_BOOKS-1:0] epoch_vec;
+  book_vec_t epoch_adv;
+
+  // Slide walk position
+  logic walk_building;
+  book_t walk_book;
+  set_idx_t set_start;
+  set_cnt_t set_done;
+  cam_vec_t cam_walked_mask;
 
   assign op_event = i_slot.valid;
   assign op_walk  = init_done_r && !i_slot.valid;
   assign op_valid = op_event || op_walk;
 
   always_comb begin
-    rd_idx[0] = op_event ? hash_fold0(i_slot.order_id) [SET_W-1:0] : walk_idx_r;
-    rd_idx[1] = op_event ? hash_fold1(i_slot.order_id) [SET_W-1:0] : walk_idx_r;
+    rd_idx[0] = walk_scan ? scan_idx : walk_idx_r;
+    rd_idx[1] = walk_scan ? scan_idx : walk_idx_r;
+    if (op_event) begin
+      rd_idx[0] = hash_fold0(i_slot.order_id) [SET_W-1:0];
+      rd_idx[1] = hash_fold1(i_slot.order_id) [SET_W-1:0];
+    end
     for (int h = 0; h < NUM_HALVES; h++) begin
       fwd_new_nxt[h] = x_valid_r && (x_idx_r[h] == rd_idx[h]);
       fwd_old_nxt[h] = wr_valid_r && (wr_idx_r[h] == rd_idx[h]);
     end
   end
 
-  // Reset sweep, then walk
+  // Reset sweep, then walk. Each walk cycle steps either the retire index or
+  // the scan index, so a set is visited within 2 * HALF_SETS walk cycles
+  // (16,384 slots at full load) however long the add queue stalls the scan.
+  // One clear a slot advances an epoch 16,384 times in that span, half of what
+  // brings it round, and a_epoch_retired checks the margin.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
@@ -102,7 +129,7 @@ module qlb_order_table
           init_done_r <= 1'b1;
         end
       end
-      if (op_walk) begin
+      if (op_walk && !walk_scan) begin
         walk_idx_r <= walk_idx_r + 1'b1;
       end
     end
@@ -190,6 +217,7 @@ module qlb_order_table
         c_qty[h][w].above = (c_slot_r.qty > c_row[h][w].qty);
         c_qty[h][w].left = c_row[h][w].qty - c_slot_r.qty;
       end
+      c_offset[h] = c_idx_r[h] - set_start;
     end
   end
 
@@ -213,6 +241,7 @@ module qlb_order_table
     x_adv_eq_r   <= c_adv_eq;
     x_qty_r      <= c_qty;
     x_qty_zero_r <= (c_slot_r.qty == '0);
+    x_offset_r   <= c_offset;
     x_epoch_r    <= epoch_r[c_slot_r.book];
   end
 
@@ -253,6 +282,12 @@ module qlb_order_table
   epoch_t add_epoch;
   ot_entry_t add_entry;
   ot_cam_entry_t add_cam_entry;
+  logic cam_walked;
+  logic [NUM_HALVES-1:0] set_walked;
+  logic walk_own;
+  logic loc_walked;
+  logic walked;
+  ot_cam_t cam_entries;
 
   way_vec_t live[NUM_HALVES];
   way_vec_t hit[NUM_HALVES];
@@ -478,8 +513,68 @@ module qlb_order_table
       .i_update_price(do_reduce ? cam_hit_entry.price : x_slot_r.price),
       .i_update_qty  (do_reduce ? cam_hit_qty.left : x_slot_r.qty),
       .i_clear_valid (do_clear),
-      .i_clear_book  (x_slot_r.book)
+      .i_clear_book  (x_slot_r.book),
+      .i_walk_mask   (cam_walked_mask),
+      .o_walked      (cam_walked),
+      .o_entries     (cam_entries)
   );
+
+  // ---------------------------------------------------------------------------
+  // SLIDE WALK
+  // ---------------------------------------------------------------------------
+  ot_row_t [NUM_HALVES-1:0] walk_row;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BOOKS; b++) begin
+      epoch_vec[b] = epoch_r[b];
+      epoch_adv[b] = (bcmd_adv && (x_slot_r.bcmd.book == book_t'(b)))
+                     || (do_clear && (x_slot_r.book == book_t'(b)));
+    end
+    for (int h = 0; h < NUM_HALVES; h++) begin
+      walk_row[h] = base_row[h];
+    end
+  end
+
+  qlb_ot_walk u_walk (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_slide_req  (i_slide_req),
+      .i_epoch      (epoch_vec),
+      .i_epoch_adv  (epoch_adv),
+      .i_walk       (op_walk),
+      .o_scan       (walk_scan),
+      .o_scan_idx   (scan_idx),
+      .i_row        (walk_row),
+      .i_cam        (cam_entries),
+      .o_building   (walk_building),
+      .o_book       (walk_book),
+      .o_set_start  (set_start),
+      .o_set_done   (set_done),
+      .o_cam_walked (cam_walked_mask),
+      .o_rb_add     (o_rb_add),
+      .o_walk_done  (o_walk_done),
+      .o_walk_active(o_walk_active),
+      .o_walk_book  (o_walk_book)
+  );
+
+  // An event's order is walked when the step over its set or CAM entry
+  // resolved in an earlier cycle. An order never leaves its set, and an add
+  // counts where it is placed.
+  always_comb begin
+    for (int h = 0; h < NUM_HALVES; h++) begin
+      set_walked[h] = (set_cnt_t'(x_offset_r[h]) < set_done);
+    end
+    walk_own = walk_building && (x_slot_r.book == walk_book)
+               && !(bcmd_adv && (x_slot_r.bcmd.book == walk_book));
+    if (table_hit) begin
+      loc_walked = (hit[0] != '0) ? set_walked[0] : set_walked[1];
+    end else if (do_place && set_free) begin
+      loc_walked = set_walked[place_half];
+    end else begin
+      loc_walked = cam_walked;
+    end
+    walked = walk_own && loc_walked;
+  end
 
   // EPOCHS
   always_ff @(posedge i_clk) begin
@@ -521,18 +616,19 @@ module qlb_order_table
   book_vec_t  book_bit;
 
   always_comb begin
-    book_bit                = '0;
+    book_bit = '0;
     book_bit[x_slot_r.book] = 1'b1;
-    meta.valid              = 1'b1;
-    meta.feed               = x_slot_r.feed;
-    meta.seq                = x_slot_r.seq;
-    meta.seq_ok             = x_slot_r.seq_ok;
-    meta.beat               = x_slot_r.apply;
-    meta.book               = x_slot_r.book;
-    meta.clear              = do_clear;
-    meta.stale_set          = x_slot_r.stale_set | (err_valid ? book_bit : '0);
-    meta.stale_clr          = do_clear ? book_bit : '0;
-    meta.bcmd               = x_slot_r.bcmd;
+    meta.valid = 1'b1;
+    meta.feed = x_slot_r.feed;
+    meta.seq = x_slot_r.seq;
+    meta.seq_ok = x_slot_r.seq_ok;
+    meta.beat = x_slot_r.apply;
+    meta.book = x_slot_r.book;
+    meta.clear = do_clear;
+    meta.stale_set = x_slot_r.stale_set | (err_valid ? book_bit : '0);
+    meta.stale_clr = do_clear ? book_bit : '0;
+    meta.bcmd = x_slot_r.bcmd;
+    meta.bcmd.epoch = epoch_r[x_slot_r.bcmd.book] + epoch_t'(bcmd_adv);  // after the command
   end
 
   qlb_ot_output u_output (
@@ -548,6 +644,7 @@ module qlb_order_table
       .i_old_qty  (old_qty),
       .i_new_price(x_slot_r.price),
       .i_new_qty  (x_slot_r.qty),
+      .i_walked   (walked),
       .o_meta     (o_meta),
       .o_lop      (o_lop),
       .o_cnt      (o_cnt)
@@ -555,8 +652,69 @@ module qlb_order_table
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam int WALK_BEHIND = 2 * HALF_SETS;  // walk cycles between two visits of a set
+
   logic [NUM_HALVES-1:0] row_duplicate;
   logic                  c_row_unknown;
+
+`ifndef FORMAL
+  // Walk cycles and epoch advances since the last visit of each set, taken at
+  // the compare stage where a walk step reads the epochs. The counts grow
+  // without bound, so the proofs leave them out.
+  logic walk_visit;
+  logic visit_late;
+  logic visit_wrapped;
+  longint walk_count_r;
+  longint visit_walk_r[HALF_SETS];
+  longint adv_total_r[NUM_BOOKS];
+  longint visit_adv_r[HALF_SETS][NUM_BOOKS];
+
+  always_comb begin
+    walk_visit    = c_valid_r && !c_event_r;
+    visit_late    = (walk_count_r - visit_walk_r[c_idx_r[0]]) > longint'(WALK_BEHIND);
+    visit_wrapped = 1'b0;
+    for (int b = 0; b < NUM_BOOKS; b++) begin
+      if ((adv_total_r[b] - visit_adv_r[c_idx_r[0]][b]) >= (longint'(1) << EPOCH_W)) begin
+        visit_wrapped = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_count_r <= 0;
+      for (int i = 0; i < HALF_SETS; i++) begin
+        visit_walk_r[i] <= 0;
+        for (int b = 0; b < NUM_BOOKS; b++) begin
+          visit_adv_r[i][b] <= 0;
+        end
+      end
+      for (int b = 0; b < NUM_BOOKS; b++) begin
+        adv_total_r[b] <= 0;
+      end
+    end else begin
+      for (int b = 0; b < NUM_BOOKS; b++) begin
+        adv_total_r[b] <= adv_total_r[b]
+            + longint'(bcmd_adv && (x_slot_r.bcmd.book == book_t'(b)))
+            + longint'(do_clear && (x_slot_r.book == book_t'(b)));
+      end
+      if (walk_visit) begin
+        walk_count_r <= walk_count_r + 1;
+        visit_walk_r[c_idx_r[0]] <= walk_count_r;
+        for (int b = 0; b < NUM_BOOKS; b++) begin
+          visit_adv_r[c_idx_r[0]][b] <= adv_total_r[b];
+        end
+      end
+    end
+  end
+
+  a_walk_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_visit |-> !visit_late)
+  else $error("qlb_order_table: walk fell more than 2 * HALF_SETS walk cycles behind");
+  a_epoch_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_visit |-> !visit_wrapped)
+  else $error("qlb_order_table: an epoch came round before the walk retired its entries");
+`endif
 
   // Two valid entries of one key and epoch in a row were live together
   always_comb begin

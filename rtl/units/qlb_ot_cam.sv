@@ -23,7 +23,11 @@ module qlb_ot_cam
     input  price_t        i_update_price,
     input  qty_t          i_update_qty,
     input  logic          i_clear_valid,   // epoch advance applied after the event
-    input  book_t         i_clear_book
+    input  book_t         i_clear_book,
+    // SLIDE WALK
+    input  cam_vec_t      i_walk_mask,     // entries the walk has passed
+    output logic          o_walked,        // the hit or added entry is passed
+    output ot_cam_t       o_entries
 );
 
   ot_cam_entry_t [CAM_DEPTH-1:0] cam_r;  // packed, so synthesis keeps it in flops
@@ -69,6 +73,9 @@ module qlb_ot_cam
       taken[i]   = !live[i];
     end
   end
+
+  assign o_walked  = ((hit | add_sel) & i_walk_mask) != '0;
+  assign o_entries = cam_r;
 
   // UPDATE
   always_comb begin

@@ -16,6 +16,7 @@ module qlb_ot_output
     input  qty_t         i_old_qty,
     input  price_t       i_new_price,
     input  qty_t         i_new_qty,
+    input  logic         i_walked,     // the slide walk has passed the order
     // SLOT OUTPUTS
     output slot_meta_t   o_meta,
     output lop_t         o_lop,
@@ -34,6 +35,7 @@ module qlb_ot_output
   qty_t         y_old_qty_r;
   price_t       y_new_price_r;
   qty_t         y_new_qty_r;
+  logic         y_walked_r;
   lop_t         lop0;
   lop_t         lop1;
   lop_t         lop1_r;
@@ -58,6 +60,7 @@ module qlb_ot_output
     y_old_qty_r   <= i_old_qty;
     y_new_price_r <= i_new_price;
     y_new_qty_r   <= i_new_qty;
+    y_walked_r    <= i_walked;
   end
 
   // Ladder operations
@@ -107,6 +110,8 @@ module qlb_ot_output
       default: begin
       end
     endcase
+    lop0.walked = lop0.valid && y_walked_r;
+    lop1.walked = lop1.valid && y_walked_r;
   end
 
   always_ff @(posedge i_clk) begin

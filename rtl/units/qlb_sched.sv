@@ -67,7 +67,6 @@ module qlb_sched
 
   // STRIKE STATE
   logic        [NUM_STRIKES-1:0] strike_valid;
-  addcnt_t     [NUM_STRIKES-1:0] strike_addcnt;
   rail_e       [NUM_STRIKES-1:0] strike_rail;
   logic        [NUM_STRIKES-1:0] strike_force;
   logic        [ NUM_BLOCKS-1:0] any_none;
@@ -125,6 +124,29 @@ module qlb_sched
     end
   end
 
+  // Books that the token leaves stale or without a mid, registered with it, so
+  // that dispatch holds them in the cycle the token is applied
+  book_vec_t token_hold_nxt;
+  book_vec_t token_hold_r;
+
+  always_comb begin
+    token_hold_nxt = i_token.stale;
+    if (i_token.clr_valid) begin
+      token_hold_nxt[i_token.clr_book] = 1'b1;
+    end
+    if (i_token.book_valid && i_token.seq_ok) begin
+      token_hold_nxt[i_token.book] = i_token.stale[i_token.book] || !i_token.has_mid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      token_hold_r <= '0;
+    end else begin
+      token_hold_r <= i_token.valid ? token_hold_nxt : '0;
+    end
+  end
+
   // TOKEN AND COMMAND
   // A stale clear, a new ln S and the command of one token all take the token's
   // sequence as stamp, so they are served as one refresh. A command stamps its
@@ -157,8 +179,9 @@ module qlb_sched
       if (token_r.clr_valid) begin
         has_mid_nxt[token_r.clr_book] = 1'b0;
       end
-      // A mid that returns after a loss restarts the refresh even at an old value
-      if (token_r.book_valid) begin
+      // A mid that returns after a loss restarts the refresh even at an old value.
+      // A dropped event gives no stamp.
+      if (token_r.book_valid && token_r.seq_ok) begin
         if (token_r.has_mid && (token_r.mid_changed || !has_mid_nxt[token_r.book])) begin
           ln_s_nxt[token_r.book]  = token_r.ln_s;
           stamp_nxt[token_r.book] = token_r.seq;
@@ -210,7 +233,7 @@ module qlb_sched
     end
   end
 
-  assign ready = has_mid_r & ~stale_r;
+  assign ready = has_mid_r & ~stale_r & ~token_hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,7 +277,6 @@ module qlb_sched
       .i_dispatch  (dispatch_nxt),
       .i_result    (i_result),
       .o_valid     (strike_valid),
-      .o_addcnt    (strike_addcnt),
       .o_rail      (strike_rail),
       .o_force     (strike_force),
       .o_any_none  (any_none),
@@ -351,7 +373,6 @@ module qlb_sched
       .i_entry       (blk_entry),
       .o_pop         (blk_pop),
       .i_valid       (strike_valid),
-      .i_addcnt      (strike_addcnt),
       .i_force       (strike_force),
       .i_owner_valid (owner_valid_r),
       .i_owner       (owner_r),
@@ -401,6 +422,11 @@ module qlb_sched
       dispatch_nxt.valid |-> ready[dispatch_nxt.book])
   else $error("qlb_sched: dispatch for a stale or mid-less book");
 
+  a_token_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (has_mid_r & ~stale_r & ~token_hold_r) == (has_mid_r & ~stale_r & has_mid_nxt & ~stale_nxt))
+  else $error("qlb_sched: token hold differs from the next book state");
+
   a_dispatch_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dispatch_nxt.valid |-> owner_valid_r[dispatch_nxt.lane[0].valid
@@ -410,6 +436,13 @@ module qlb_sched
   a_apply_token :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       apply_valid |-> token_r.valid && token_r.seq_ok && (token_r.feed == apply.feed));
+
+  // A dropped event acts on no book, so its token cannot clear a stale flag
+  a_dropped_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_r.valid && !token_r.seq_ok
+      |-> !token_r.book_valid && !token_r.clr_valid && ((stale_r & ~token_r.stale) == '0))
+  else $error("qlb_sched: token of a dropped event changes a book");
 
   a_prm_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prm_wr_done |=> !o_prm_wr_done);

@@ -11,7 +11,6 @@ module qlb_sched_disp
     output logic                         o_pop,
     // STATE
     input  logic       [NUM_STRIKES-1:0] i_valid,
-    input  addcnt_t    [NUM_STRIKES-1:0] i_addcnt,
     input  logic       [NUM_STRIKES-1:0] i_force,
     input  logic       [ NUM_BLOCKS-1:0] i_owner_valid,
     input  book_t      [ NUM_BLOCKS-1:0] i_owner,
@@ -124,7 +123,6 @@ module qlb_sched_disp
       if (send && (pick[l] != '0)) begin
         o_dispatch_nxt.lane[l].valid = 1'b1;
         o_dispatch_nxt.lane[l].strike = lane_strike[l];
-        o_dispatch_nxt.lane[l].addcnt = i_addcnt[lane_strike[l]];
         o_dispatch_nxt.lane[l].force_emit = i_force[lane_strike[l]];
       end
     end
@@ -184,10 +182,10 @@ module qlb_sched_disp
     else $error("qlb_sched_disp: strike in the wrong lane");
   end
 
-  // Stamps of one strike never decrease while it stays added
-  seq_t    last_stamp_r [NUM_STRIKES];
-  addcnt_t last_addcnt_r[NUM_STRIKES];
-  logic    [NUM_STRIKES-1:0] stamp_seen_r;
+  // Stamps of one strike never decrease while it stays added. A forced
+  // dispatch is the first since an add, so it starts the strike's order again.
+  seq_t last_stamp_r[NUM_STRIKES];
+  logic [NUM_STRIKES-1:0] stamp_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,15 +193,13 @@ module qlb_sched_disp
     end else begin
       for (int l = 0; l < NUM_LANES; l++) begin
         if (o_dispatch.lane[l].valid) begin
-          if (stamp_seen_r[o_dispatch.lane[l].strike]
-              && (last_addcnt_r[o_dispatch.lane[l].strike] == o_dispatch.lane[l].addcnt)) begin
+          if (stamp_seen_r[o_dispatch.lane[l].strike] && !o_dispatch.lane[l].force_emit) begin
             a_stamp_order :
             assert (o_dispatch.stamp >= last_stamp_r[o_dispatch.lane[l].strike])
             else $error("qlb_sched_disp: stamp of strike %0d went back", o_dispatch.lane[l].strike);
           end
-          stamp_seen_r[o_dispatch.lane[l].strike]  <= 1'b1;
-          last_stamp_r[o_dispatch.lane[l].strike]  <= o_dispatch.stamp;
-          last_addcnt_r[o_dispatch.lane[l].strike] <= o_dispatch.lane[l].addcnt;
+          stamp_seen_r[o_dispatch.lane[l].strike] <= 1'b1;
+          last_stamp_r[o_dispatch.lane[l].strike] <= o_dispatch.stamp;
         end
       end
     end

@@ -7,9 +7,18 @@ package qlb_sched_pkg;
   localparam int BLKQ_DEPTH = 4;  // scanned blocks waiting for the dispatcher
   localparam int PRM_GUARD = 4;  // dispatch cycles a parameter write waits behind
   localparam int CREDIT_W = $clog2(DLT_FIFO_DEPTH + 1);
+  localparam int LANE_DEPTH = 13;  // younger dispatches a lane can hold when a result returns
 
   typedef logic [BLOCK_STRIKES-1:0] bmask_t;
   typedef logic signed [UNION_W-1:0] union_t;
+
+  // Rail state of a strike, with the rail_e codes and one more for a new strike
+  typedef enum logic [1:0] {
+    STRIKE_NONE  = 2'd0,
+    STRIKE_LOW   = 2'd1,
+    STRIKE_HIGH  = 2'd2,
+    STRIKE_ADDED = 2'd3   // not dispatched since its add, so its next result is forced out
+  } strike_state_e;
 
   // Add or removal of the strikes of one block, applied in one cycle
   typedef struct packed {

@@ -1,4 +1,4 @@
-// Per-strike chain state and rails, with strike adds and removals applied a block at a time.
+// Chain membership and rail states of the strikes, with adds and removals applied a block at a time.
 module qlb_sched_strike
   import qlb_pkg::*;
   import qlb_sched_pkg::*;
@@ -19,35 +19,61 @@ module qlb_sched_strike
     input  lane_result_t [  NUM_LANES-1:0] i_result,
     // STATE
     output logic         [NUM_STRIKES-1:0] o_valid,
-    output addcnt_t      [NUM_STRIKES-1:0] o_addcnt,
-    output rail_e        [NUM_STRIKES-1:0] o_rail,
-    output logic         [NUM_STRIKES-1:0] o_force,
+    output rail_e        [NUM_STRIKES-1:0] o_rail,        // an added strike reads as none
+    output logic         [NUM_STRIKES-1:0] o_force,       // next dispatch forces its result out
     output logic         [ NUM_BLOCKS-1:0] o_any_none,
     output logic         [ NUM_BLOCKS-1:0] o_any_low,
     output logic         [ NUM_BLOCKS-1:0] o_any_high
 );
 
-  localparam int FLIGHT_W = 4;  // dispatches of one strike between dispatch and result
+  typedef logic [LSTRIKE_W-1:0] lane_index_t;  // strike index without its lane bit
 
-  typedef logic [FLIGHT_W-1:0] flight_t;
+  logic          [NUM_STRIKES-1:0]                valid_r;
+  logic          [NUM_STRIKES-1:0]                valid_nxt;
+  strike_state_e [NUM_STRIKES-1:0]                state_r;
+  strike_state_e [NUM_STRIKES-1:0]                state_nxt;
 
-  logic        [NUM_STRIKES-1:0] valid_r;
-  logic        [NUM_STRIKES-1:0] valid_nxt;
-  addcnt_t     [NUM_STRIKES-1:0] addcnt_r;
-  addcnt_t     [NUM_STRIKES-1:0] addcnt_nxt;
-  rail_e       [NUM_STRIKES-1:0] rail_r;
-  rail_e       [NUM_STRIKES-1:0] rail_nxt;
-  logic        [NUM_STRIKES-1:0] force_r;
-  logic        [NUM_STRIKES-1:0] force_nxt;
-  flight_t     [NUM_STRIKES-1:0] flight_r;
-  flight_t     [NUM_STRIKES-1:0] flight_nxt;
+  // RECENT DISPATCHES
+  // Entry k holds the dispatch of k + 1 cycles ago, so the window covers every
+  // dispatch younger than the one whose result returns now.
+  logic          [ LANE_DEPTH-1:0][NUM_LANES-1:0] recent_valid_r;
+  lane_index_t   [ LANE_DEPTH-1:0][NUM_LANES-1:0] recent_index_r;
+  logic          [  NUM_LANES-1:0]                dispatched;
+  lane_index_t   [  NUM_LANES-1:0]                dispatched_index;
+  logic          [  NUM_LANES-1:0]                younger;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      dispatched[l]       = i_dispatch.valid && i_dispatch.lane[l].valid;
+      dispatched_index[l] = i_dispatch.lane[l].strike[STRIKE_W-1:1];
+      younger[l]          = 1'b0;
+      for (int k = 0; k < LANE_DEPTH; k++) begin
+        if (recent_valid_r[k][l] && (recent_index_r[k][l] == i_result[l].strike[STRIKE_W-1:1]))
+        begin
+          younger[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_valid_r <= '0;
+    end else begin
+      recent_valid_r <= {recent_valid_r[LANE_DEPTH-2:0], dispatched};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    recent_index_r <= {recent_index_r[LANE_DEPTH-2:0], dispatched_index};
+  end
 
   // OPERATION MASK
   // A removal skips strikes that are already out of the chain
-  bmask_t                        op_mask;
-  logic                          op_exec;
-  strike_evt_t                   evt_nxt;
-  strike_evt_t                   evt_r;
+  bmask_t      op_mask;
+  logic        op_exec;
+  strike_evt_t evt_nxt;
+  strike_evt_t evt_r;
 
   always_comb begin
     op_mask = i_op.mask;
@@ -59,87 +85,72 @@ module qlb_sched_strike
 
   // STRIKE STATE
   // Priority rises from result to dispatch to operation, the newest cause winning.
-  // Only the result of the last dispatch in flight sets a rail. An older result
-  // would hide the strike from a later scan while a newer value is still coming.
-  always_comb begin
-    valid_nxt  = valid_r;
-    addcnt_nxt = addcnt_r;
-    rail_nxt   = rail_r;
-    force_nxt  = force_r;
-    flight_nxt = flight_r;
-    evt_nxt    = '0;
+  // A result sets the rail only while no younger dispatch of its strike is in
+  // the lane and the strike has not been added since, because an older result
+  // would hide the strike from a scan while a newer value is still coming.
+  // Every write is decoded per block and strike, because a write at a dynamic
+  // index into the 4,096-strike vectors costs synthesis a full-width demux.
+  assign evt_nxt = '{valid: op_exec, block: i_op.block, mask: op_mask, alive: i_op.alive};
 
-    for (int l = 0; l < NUM_LANES; l++) begin
-      strike_t s;
-      s = i_result[l].strike;
-      if (i_result[l].valid && valid_r[s] && (addcnt_r[s] == i_result[l].addcnt)
-          && (flight_r[s] != '0)) begin
-        flight_nxt[s] = flight_r[s] - 1'b1;
-        if (flight_r[s] == flight_t'(1)) begin
-          rail_nxt[s] = i_result[l].rail;
-        end
-      end
+  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_block_state
+    logic [NUM_LANES-1:0] result_here;
+    logic [NUM_LANES-1:0] dispatch_here;
+    logic                 op_here;
+
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+      assign result_here[l] = i_result[l].valid
+          && (i_result[l].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b)) && !younger[l];
+      assign dispatch_here[l] = dispatched[l]
+          && (i_dispatch.lane[l].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b));
     end
 
-    for (int l = 0; l < NUM_LANES; l++) begin
-      strike_t s;
-      s = i_dispatch.lane[l].strike;
-      if (i_dispatch.valid && i_dispatch.lane[l].valid) begin
-        rail_nxt[s]   = RAIL_NONE;
-        force_nxt[s]  = 1'b0;
-        flight_nxt[s] = flight_nxt[s] + 1'b1;
-      end
-    end
+    assign op_here = op_exec && (i_op.block == block_t'(b));
 
-    evt_nxt.valid = op_exec;
-    evt_nxt.block = i_op.block;
-    evt_nxt.mask  = op_mask;
-    evt_nxt.alive = i_op.alive;
-    for (int j = 0; j < BLOCK_STRIKES; j++) begin
-      strike_t s;
-      s = {i_op.block, BSTRIKE_W'(j)};
-      evt_nxt.addcnt[j] = addcnt_r[s] + 1'b1;
-      if (op_exec && op_mask[j]) begin
-        valid_nxt[s]  = i_op.alive;
-        addcnt_nxt[s] = addcnt_r[s] + 1'b1;
-        rail_nxt[s]   = RAIL_NONE;
-        force_nxt[s]  = i_op.alive;
-        flight_nxt[s] = '0;
-      end
+    for (genvar j = 0; j < BLOCK_STRIKES; j++) begin : g_strike
+      localparam int S = b * BLOCK_STRIKES + j;
+      localparam int L = j % NUM_LANES;
+
+      logic result_set;
+      logic dispatch_clear;
+      logic op_set;
+
+      assign result_set = result_here[L] && (i_result[L].strike[BSTRIKE_W-1:0] == BSTRIKE_W'(j))
+          && valid_r[S] && (state_r[S] == STRIKE_NONE);
+      assign dispatch_clear = dispatch_here[L]
+          && (i_dispatch.lane[L].strike[BSTRIKE_W-1:0] == BSTRIKE_W'(j));
+      assign op_set = op_here && op_mask[j];
+      assign valid_nxt[S] = op_set ? i_op.alive : valid_r[S];
+      assign state_nxt[S] = op_set ? (i_op.alive ? STRIKE_ADDED : STRIKE_NONE)
+          : dispatch_clear ? STRIKE_NONE
+          : result_set ? strike_state_e'(i_result[L].rail) : state_r[S];
     end
   end
 
-  // verilator lint_off WIDTHCONCAT
-  // The reset of the add counts and flight counts is one wide constant, which is intended
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= '0;
-      addcnt_r <= '0;
-      rail_r   <= '0;  // every strike at RAIL_NONE
-      force_r  <= '0;
-      flight_r <= '0;
-      evt_r    <= '0;
+      valid_r <= '0;
+      state_r <= '0;  // every strike at STRIKE_NONE
+      evt_r   <= '0;
     end else begin
-      valid_r  <= valid_nxt;
-      addcnt_r <= addcnt_nxt;
-      rail_r   <= rail_nxt;
-      force_r  <= force_nxt;
-      flight_r <= flight_nxt;
-      evt_r    <= evt_nxt;
+      valid_r <= valid_nxt;
+      state_r <= state_nxt;
+      evt_r   <= evt_nxt;
     end
   end
-  // verilator lint_on WIDTHCONCAT
 
-  // BLOCK RAIL SUMMARIES
+  // RAIL VIEWS AND BLOCK SUMMARIES
   for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_block_rails
     bmask_t none;
     bmask_t low;
     bmask_t high;
 
     for (genvar j = 0; j < BLOCK_STRIKES; j++) begin : g_strike
-      assign none[j] = valid_r[b*BLOCK_STRIKES+j] && (rail_r[b*BLOCK_STRIKES+j] == RAIL_NONE);
-      assign low[j]  = valid_r[b*BLOCK_STRIKES+j] && (rail_r[b*BLOCK_STRIKES+j] == RAIL_LOW);
-      assign high[j] = valid_r[b*BLOCK_STRIKES+j] && (rail_r[b*BLOCK_STRIKES+j] == RAIL_HIGH);
+      assign o_force[b*BLOCK_STRIKES+j] = (state_r[b*BLOCK_STRIKES+j] == STRIKE_ADDED);
+      assign o_rail[b*BLOCK_STRIKES+j] = o_force[b*BLOCK_STRIKES+j] ? RAIL_NONE
+          : rail_e'(state_r[b*BLOCK_STRIKES+j]);
+      assign none[j] = valid_r[b*BLOCK_STRIKES+j] && (o_rail[b*BLOCK_STRIKES+j] == RAIL_NONE);
+      assign low[j] = valid_r[b*BLOCK_STRIKES+j] && (o_rail[b*BLOCK_STRIKES+j] == RAIL_LOW);
+      assign high[j] = valid_r[b*BLOCK_STRIKES+j] && (o_rail[b*BLOCK_STRIKES+j] == RAIL_HIGH);
     end
 
     assign o_any_none[b] = |none;
@@ -151,9 +162,6 @@ module qlb_sched_strike
   assign o_add_block  = i_op.block;
   assign o_strike_evt = evt_r;
   assign o_valid      = valid_r;
-  assign o_addcnt     = addcnt_r;
-  assign o_rail       = rail_r;
-  assign o_force      = force_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -167,21 +175,43 @@ module qlb_sched_strike
       == (o_strike_evt.alive ? o_strike_evt.mask : '0)))
   else $error("qlb_sched_strike: strike event does not match the chain state");
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_result_check
-    // A result whose add count is stale leaves the rail alone
-    a_rail_addcnt :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_result[l].valid
-        && (!valid_r[i_result[l].strike] || (addcnt_r[i_result[l].strike] != i_result[l].addcnt))
-        |-> (rail_nxt[i_result[l].strike] == rail_r[i_result[l].strike])
-        || (rail_nxt[i_result[l].strike] == RAIL_NONE))
-    else $error("qlb_sched_strike: rail set by a stale add count");
+  // Dispatches of LANE_DEPTH + 1 cycles ago, for the lane latency check
+  logic    [LANE_DEPTH:0][NUM_LANES-1:0] age_valid_r;
+  strike_t [LANE_DEPTH:0][NUM_LANES-1:0] age_strike_r;
 
-    a_flight_room :
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_valid_r <= '0;
+    end else begin
+      age_valid_r <= {age_valid_r[LANE_DEPTH-1:0], dispatched};
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      age_strike_r[0][l] <= i_dispatch.lane[l].strike;
+    end
+    age_strike_r[LANE_DEPTH:1] <= age_strike_r[LANE_DEPTH-1:0];
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_result_check
+    logic evt_hit;
+
+    assign evt_hit = o_strike_evt.valid
+        && (o_strike_evt.block == i_result[l].strike[STRIKE_W-1:BSTRIKE_W])
+        && o_strike_evt.mask[i_result[l].strike[BSTRIKE_W-1:0]];
+
+    // The younger-dispatch window holds only if the lanes have exactly this latency
+    a_result_age :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_dispatch.valid && i_dispatch.lane[l].valid
-        |-> (flight_r[i_dispatch.lane[l].strike] != '1))
-    else $error("qlb_sched_strike: too many dispatches of one strike in flight");
+        i_result[l].valid |-> age_valid_r[LANE_DEPTH][l]
+        && (age_strike_r[LANE_DEPTH][l] == i_result[l].strike))
+    else $error("qlb_sched_strike: lane %0d result out of step with its dispatch", l);
+
+    // The lanes drop every result whose strike changed after its dispatch,
+    // except one that left the lane in the cycle of the change
+    a_result_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_result[l].valid && valid_r[i_result[l].strike] && !younger[l] && !evt_hit
+        |-> (state_r[i_result[l].strike] == STRIKE_NONE))
+    else $error("qlb_sched_strike: result of strike %0d after its add", i_result[l].strike);
 
     a_result_parity :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -190,9 +220,13 @@ module qlb_sched_strike
     // The block of an operation is never dispatched in the cycle it is applied
     a_dispatch_applied :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        op_exec && i_dispatch.valid && i_dispatch.lane[l].valid
-        |-> (i_dispatch.lane[l].strike[STRIKE_W-1:BSTRIKE_W] != i_op.block))
+        op_exec && dispatched[l] |-> (i_dispatch.lane[l].strike[STRIKE_W-1:BSTRIKE_W] != i_op.block))
     else $error("qlb_sched_strike: strike dispatched before its operation applied");
+
+    a_dispatch_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dispatched[l] |-> valid_r[i_dispatch.lane[l].strike])
+    else $error("qlb_sched_strike: strike dispatched outside its chain");
   end
 `endif
 

@@ -46,6 +46,7 @@
 #define QLB_IRQ_CMD_REJECT_SHIFT  5  /* a book or sched command refused when applied */
 #define QLB_IRQ_BCMD_DONE_SHIFT   6  /* a book command applied or refused */
 #define QLB_IRQ_SCMD_DONE_SHIFT   7  /* a sched command applied or refused */
+#define QLB_IRQ_SLIDE_DONE_SHIFT  8  /* a slide's completion record is sent */
 #define QLB_IRQ_STALE             (1u << QLB_IRQ_STALE_SHIFT)
 #define QLB_IRQ_GAP               (1u << QLB_IRQ_GAP_SHIFT)
 #define QLB_IRQ_OLD               (1u << QLB_IRQ_OLD_SHIFT)
@@ -54,7 +55,8 @@
 #define QLB_IRQ_CMD_REJECT        (1u << QLB_IRQ_CMD_REJECT_SHIFT)
 #define QLB_IRQ_BCMD_DONE         (1u << QLB_IRQ_BCMD_DONE_SHIFT)
 #define QLB_IRQ_SCMD_DONE         (1u << QLB_IRQ_SCMD_DONE_SHIFT)
-#define QLB_IRQ_ALL_MASK          0x000000FFu
+#define QLB_IRQ_SLIDE_DONE        (1u << QLB_IRQ_SLIDE_DONE_SHIFT)
+#define QLB_IRQ_ALL_MASK          0x000001FFu
 
 /* BOOK STATUS */
 #define QLB_REG_STALE             0x01Cu /* RO, [15:0] stale flag per book */
@@ -71,6 +73,23 @@
 #define QLB_DONE_STATUS_MASK      0x00000F00u
 #define QLB_DONE_VALID_SHIFT      31 /* one applied since reset */
 #define QLB_DONE_VALID            0x80000000u
+
+/* WINDOW SLIDES */
+#define QLB_REG_SLIDE_STATUS      0x02Cu /* RO */
+#define QLB_SLIDE_STATUS_PENDING_SHIFT 0  /* slide in progress, per book */
+#define QLB_SLIDE_STATUS_PENDING_MASK  0x0000FFFFu
+#define QLB_SLIDE_STATUS_WALKING_SHIFT 16 /* walk active */
+#define QLB_SLIDE_STATUS_WALKING       0x00010000u
+#define QLB_SLIDE_STATUS_BOOK_SHIFT    20 /* book being built */
+#define QLB_SLIDE_STATUS_BOOK_MASK     0x00F00000u
+
+#define QLB_REG_GUARD             0x030u /* RW */
+#define QLB_GUARD_SLOTS_SHIFT     0      /* slots without a free ladder cycle, 0 means 256 */
+#define QLB_GUARD_SLOTS_MASK      0x000000FFu
+#define QLB_GUARD_RESET           16u
+
+#define QLB_REG_SLIDE_CNT         0x034u /* RO, slides completed */
+#define QLB_REG_GUARD_CNT         0x038u /* RO, slots left empty by the guard */
 
 /* BOOK COMMANDS */
 #define QLB_REG_BCMD_SEQ_LO       0x040u /* RW, sequence [31:0] */
@@ -132,7 +151,9 @@
 #define QLB_CMD_ST_OK             0u
 #define QLB_CMD_ST_BOUND          1u /* book or (feed, instrument) already bound */
 #define QLB_CMD_ST_UNBOUND        2u /* book not bound to the command's feed */
-#define QLB_CMD_ST_SLIDE_ARG      5u /* slide refused */
+#define QLB_CMD_ST_SLIDE_BEST     3u /* slide would move a best out of the window */
+#define QLB_CMD_ST_SLIDE_BUSY     4u /* the book already has a slide in progress */
+#define QLB_CMD_ST_SLIDE_ARG      5u /* slide shift out of range */
 #define QLB_CMD_ST_OWNER          6u /* strike block owned by another book */
 
 /* STRIKE PARAMETERS */

@@ -23,9 +23,10 @@ $(BUILD)/ln_vectors.txt: gen_ln_vectors.py
 	mkdir -p $(BUILD)
 	python3 gen_ln_vectors.py --seed $(SEED) --out $@
 
+# The book model's loops over ticks would otherwise be unrolled at every call
 $(BUILD)/best_%/tb: $(BEST_RTL) tb_best.sv
 	mkdir -p $(BUILD)/best_$*
-	$(VERILATOR_SIM) $(define_$*) -Mdir $(BUILD)/best_$* --top-module tb_best -o tb \
+	$(VERILATOR_SIM) --unroll-count 4 $(define_$*) -Mdir $(BUILD)/best_$* --top-module tb_best -o tb \
 	  $(BEST_RTL) tb_best.sv
 
 $(BUILD)/mid_%/tb: $(MID_RTL) tb_mid_log.sv

@@ -18,11 +18,21 @@ module tb_best;
     op_kind_e kind;
   } op_req_t;
 
+  // Fold of a slide, seen by qlb_best as an occupancy update with no record
+  typedef struct {
+    int      book;
+    op_req_t req;
+  } fold_req_t;
+
+  typedef logic [1:0][NUM_BOOKS-1:0] window_t;
+
   typedef struct {
     slot_meta_t meta;
+    window_t    window;
     int         num_ops;
     lvl_upd_t   upd[2];
     occ_upd_t   occ[2];
+    occ_upd_t   slide_occ[2];  // fold and summary updates, by slot cycle
   } slot_s;
 
   // CLOCK AND DUT
@@ -31,6 +41,7 @@ module tb_best;
   slot_meta_t                   meta;
   lvl_upd_t                     upd;
   occ_upd_t                     occ;
+  occ_upd_t                     slide_occ;
   logic                         lvl_tvalid;
   logic                         lvl_tready;
   logic        [LVL_DATA_W-1:0] lvl_tdata;
@@ -38,22 +49,29 @@ module tb_best;
   logic        [           1:0] lvl_credit;
   book_token_t                  token;
   book_vec_t                    stale;
+  window_t                      window;
+  snap_t                        snap;
+  logic                         fold_credit;
 
   always #5 clk = ~clk;
 
   qlb_best u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_meta      (meta),
-      .i_upd       (upd),
-      .i_occ       (occ),
-      .o_lvl_tvalid(lvl_tvalid),
-      .i_lvl_tready(lvl_tready),
-      .o_lvl_tdata (lvl_tdata),
-      .o_lvl_tuser (lvl_tuser),
-      .o_lvl_credit(lvl_credit),
-      .o_token     (token),
-      .o_stale     (stale)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_meta       (meta),
+      .i_upd        (upd),
+      .i_occ        (occ),
+      .i_slide_occ  (slide_occ),
+      .i_window     (window),
+      .i_snap       (snap),
+      .o_fold_credit(fold_credit),
+      .o_lvl_tvalid (lvl_tvalid),
+      .i_lvl_tready (lvl_tready),
+      .o_lvl_tdata  (lvl_tdata),
+      .o_lvl_tuser  (lvl_tuser),
+      .o_lvl_credit (lvl_credit),
+      .o_token      (token),
+      .o_stale      (stale)
   );
 
   // BOOK MODEL
@@ -78,12 +96,33 @@ module tb_best;
   int cover_locked = 0;
   int cover_crossed = 0;
   int cover_clear = 0;
+  int cover_slide = 0;  // accepted slides
+  int cover_slide_summary = 0;  // slides whose summary updates both fit in the slot
+  int cover_window = 0;  // beats with a window flag over a side that has levels
+  int cover_fold = 0;  // fold updates
   int late_empty_book = -1;
   side_e late_empty_side;
 
   logic [WIRE_BEAT_W-1:0] beat_queue[$];
+  logic [WIRE_BEAT_W-1:0] fold_queue[$];  // fold beats, in snap order
+  int beat_slide_book[$];  // book of an accepted slide's command beat, else -1
+  int fold_slides_before[$];  // slides of the snap's book driven before the snap
+  int fold_book[$];
+  int slides_driven[NUM_BOOKS];
+  int slide_beats_out[NUM_BOOKS];
+  int force_snap_book = -1;  // next snap goes to this book at once
+  int cover_snap_behind_slide = 0;  // snaps sent while their book owes a slide beat
+  int fold_credits = FOLD_CREDITS;
+  int snap_percent = 0;
+  bit snaps_on = 1'b0;
+  int cover_snap_stalled = 0;  // snaps sent while the level output is stalled
+  int cover_credits_out = 0;  // snaps sent with the last fold credit
+  int slot_beats_seen = 0;
+  int fold_beats_seen = 0;
   book_token_t token_queue[$];
   longint issue_cycles[$];
+  longint issue_log[$];  // issue cycles of a directed run that must be at full rate
+  bit log_issues = 1'b0;
   int token_latency = -1;
 
   function automatic int tick_index(int book, int offset);
@@ -122,25 +161,28 @@ module tb_best;
     return 1'b0;
   endfunction
 
-  function automatic lvl_user_t model_user(slot_meta_t slot_meta, int book);
+  // A side waiting for a fold reads as empty with its window flag
+  function automatic lvl_user_t model_user(slot_meta_t slot_meta, window_t flags, int book);
     lvl_user_t user;
     int        bid_offset;
     int        ask_offset;
     bit        bid_valid;
     bit        ask_valid;
-    bid_valid                  = model_best(book, SIDE_BID, bid_offset);
-    ask_valid                  = model_best(book, SIDE_ASK, ask_offset);
-    user                       = '0;
-    user.seq                   = slot_meta.seq;
-    user.feed                  = 2'(slot_meta.feed);
-    user.book                  = 4'(book);
-    user.best_bid              = bid_valid ? base_m[book] + 32'(bid_offset) : '0;
-    user.best_ask              = ask_valid ? base_m[book] + 32'(ask_offset) : '0;
-    user.flags[FLAG_STALE]     = stale_m[book];
-    user.flags[FLAG_BID_EMPTY] = !bid_valid;
-    user.flags[FLAG_ASK_EMPTY] = !ask_valid;
-    user.flags[FLAG_LOCKED]    = bid_valid && ask_valid && (bid_offset == ask_offset);
-    user.flags[FLAG_CROSSED]   = bid_valid && ask_valid && (bid_offset > ask_offset);
+    bid_valid                   = model_best(book, SIDE_BID, bid_offset) && !flags[SIDE_BID][book];
+    ask_valid                   = model_best(book, SIDE_ASK, ask_offset) && !flags[SIDE_ASK][book];
+    user                        = '0;
+    user.seq                    = slot_meta.seq;
+    user.feed                   = 2'(slot_meta.feed);
+    user.book                   = 4'(book);
+    user.best_bid               = bid_valid ? base_m[book] + 32'(bid_offset) : '0;
+    user.best_ask               = ask_valid ? base_m[book] + 32'(ask_offset) : '0;
+    user.flags[FLAG_STALE]      = stale_m[book];
+    user.flags[FLAG_BID_EMPTY]  = !bid_valid;
+    user.flags[FLAG_ASK_EMPTY]  = !ask_valid;
+    user.flags[FLAG_LOCKED]     = bid_valid && ask_valid && (bid_offset == ask_offset);
+    user.flags[FLAG_CROSSED]    = bid_valid && ask_valid && (bid_offset > ask_offset);
+    user.flags[FLAG_BID_WINDOW] = flags[SIDE_BID][book];
+    user.flags[FLAG_ASK_WINDOW] = flags[SIDE_ASK][book];
     return user;
   endfunction
 
@@ -217,13 +259,103 @@ module tb_best;
     end
   endfunction
 
+  function automatic occ_upd_t model_occupancy(int book, side_e side, int leaf);
+    occ_upd_t occupancy;
+    occupancy            = '0;
+    occupancy.valid      = 1'b1;
+    occupancy.book       = book_t'(book);
+    occupancy.side       = side;
+    occupancy.leaf_index = SUMMARY_W'(leaf);
+    for (int bit_index = 0; bit_index < LEAF_BITS; bit_index++) begin
+      occupancy.leaf[bit_index] = (count_m[book][side][leaf*LEAF_BITS+bit_index] != 0);
+    end
+    for (int block = 0; block < SUMMARY_BITS; block++) begin
+      occupancy.summary[block] = (leaf_fill[book][side][block] != 0);
+    end
+    return occupancy;
+  endfunction
+
+  // SLIDES
+  // The ladder refuses a slide that would push a live best out of the window,
+  // so the testbench only sends accepted slides that it would accept.
+  function automatic bit slide_fits(int book, int shift);
+    int best;
+    int edge_offset;
+    if (shift > 0) begin
+      for (int offset = 0; offset < shift; offset++) begin
+        if (count_m[book][SIDE_ASK][tick_index(book, offset)] != 0) return 1'b0;
+      end
+      if (model_best(book, SIDE_BID, best) && (best < shift)) return 1'b0;
+    end else begin
+      edge_offset = NUM_TICKS + shift;
+      for (int offset = edge_offset; offset < NUM_TICKS; offset++) begin
+        if (count_m[book][SIDE_BID][tick_index(book, offset)] != 0) return 1'b0;
+      end
+      if (model_best(book, SIDE_ASK, best) && (best >= edge_offset)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Empties the leaving blocks and moves the base, returning the first leaving leaf
+  function automatic int slide_book(int book, int shift);
+    int first_offset;
+    int size;
+    int first_leaf;
+    int index;
+    size         = (shift > 0) ? shift : -shift;
+    first_offset = (shift > 0) ? 0 : NUM_TICKS + shift;
+    first_leaf   = tick_index(book, first_offset) / LEAF_BITS;
+    for (int offset = first_offset; offset < first_offset + size; offset++) begin
+      index = tick_index(book, offset);
+      for (int side = 0; side < 2; side++) begin
+        count_m[book][side][index] = 0;
+        qty_m[book][side][index] = 0;
+        leaf_fill[book][side][index/LEAF_BITS] = 0;
+      end
+    end
+    base_m[book] = base_m[book] + 32'(shift);
+    cover_slide++;
+    return first_leaf;
+  endfunction
+
+  function automatic bcmd_apply_t slide_command(int book, int shift);
+    bcmd_apply_t command;
+    longint      new_base;
+    command       = '0;
+    command.valid = 1'b1;
+    command.kind  = BCMD_SLIDE;
+    command.book  = book_t'(book);
+    command.shift = SHIFT_W'(shift);
+    command.tag   = tag_t'($urandom);
+    new_base      = longint'(base_m[book]) + longint'(shift);
+    if ((new_base < 0) || (new_base + NUM_TICKS > 64'h1_0000_0000)) begin
+      command.status = CMD_ST_SLIDE_ARG;
+    end else if (!slide_fits(book, shift)) begin
+      command.status = CMD_ST_SLIDE_BEST;
+    end else begin
+      command.ok     = 1'b1;
+      command.status = CMD_ST_OK;
+    end
+    return command;
+  endfunction
+
+  function automatic int random_shift();
+    int blocks;
+    blocks = (($urandom % 100) < 70) ? 1 + int'($urandom % 3) : 1 + int'($urandom % (SUMMARY_BITS - 1));
+    return (($urandom % 2) == 0) ? blocks * LEAF_BITS : -blocks * LEAF_BITS;
+  endfunction
+
   function automatic bit empties_command(bcmd_apply_t command);
     return command.valid && command.ok &&
         ((command.kind == BCMD_ADD_INSTR) || (command.kind == BCMD_REMOVE_INSTR));
   endfunction
 
-  // Applies a slot to the model in the block's order and queues what must leave
-  function automatic void build_slot(ref slot_s slot, input op_req_t reqs[$]);
+  // Applies a slot to the model in the block's order and queues what must leave.
+  // Summary updates of an accepted slide, then folds, go on the slide port in
+  // the first slot cycle whose op is on the other side or absent. Whatever does
+  // not fit in the slot is not sent.
+  function automatic void build_slot(ref slot_s slot, input op_req_t reqs[$],
+                                     input fold_req_t folds[$], input bit send_summary);
     slot_meta_t                    m;
     book_token_t                   expected;
     lvl_user_t                     user;
@@ -234,8 +366,17 @@ module tb_best;
     int                            bcmd_book;
     int                            emptied_book;
     side_e                         emptied_side;
+    int                            leaving_leaf;
+    bit                            slid;
+    lvl_upd_t                      unused_level;
+    fold_req_t                     pending        [$];
+    fold_req_t                     item;
+    bit                            is_summary     [$];
+    int                            summaries_sent;
 
     m    = slot.meta;
+    slid = 1'b0;
+    leaving_leaf = 0;
     book = int'(m.book);
     bcmd_book = int'(m.bcmd.book);
 
@@ -248,6 +389,9 @@ module tb_best;
       end
       if (m.bcmd.kind != BCMD_SLIDE) begin
         stale_m[bcmd_book] = 1'b0;
+      end else begin
+        leaving_leaf = slide_book(bcmd_book, int'(m.bcmd.shift));
+        slid = 1'b1;
       end
     end
     stale_m = stale_m | m.stale_set;
@@ -260,39 +404,79 @@ module tb_best;
     emptied_side = SIDE_BID;
     if (m.clear || empties_command(m.bcmd)) cover_clear++;
     slot.num_ops = reqs.size();
-    for (int op = 0; op < reqs.size(); op++) begin
+    if (slid && send_summary) begin
+      for (int side = 0; side < 2; side++) begin
+        item.book = bcmd_book;
+        item.req  = make_req(side_e'(side), 0, OP_QTY);
+        pending.push_back(item);
+        is_summary.push_back(1'b1);
+      end
+    end
+    foreach (folds[index]) begin
+      pending.push_back(folds[index]);
+      is_summary.push_back(1'b0);
+    end
+
+    slot.slide_occ[0] = '0;
+    slot.slide_occ[1] = '0;
+    summaries_sent    = 0;
+    for (int op = 0; op < 2; op++) begin
       bit had_best;
       bit has_best;
       int old_best;
       int new_best;
-      had_best = model_best(book, reqs[op].side, old_best);
-      apply_op(book, reqs[op], slot.upd[op], slot.occ[op]);
-      has_best = model_best(book, reqs[op].side, new_best);
-      if ((op == 0) && (late_empty_book == book) && (late_empty_side == reqs[op].side)) begin
-        cover_refill_next++;
+      if (op < reqs.size()) begin
+        had_best = model_best(book, reqs[op].side, old_best);
+        apply_op(book, reqs[op], slot.upd[op], slot.occ[op]);
+        has_best = model_best(book, reqs[op].side, new_best);
+        if ((op == 0) && (late_empty_book == book) && (late_empty_side == reqs[op].side)) begin
+          cover_refill_next++;
+        end
+        if (had_best && (!has_best || (new_best != old_best)) && (reqs[op].offset == old_best)) begin
+          cover_best_emptied++;
+          if (op == 1) cover_late_empty++;
+          emptied_book = book;
+          emptied_side = reqs[op].side;
+        end
+        if (!had_best && has_best) cover_recovered++;
       end
-      if (had_best && (!has_best || (new_best != old_best)) && (reqs[op].offset == old_best)) begin
-        cover_best_emptied++;
-        if (op == 1) cover_late_empty++;
-        emptied_book = book;
-        emptied_side = reqs[op].side;
+
+      // One slide update a cycle, never on the side of the cycle's op
+      for (int index = 0; index < pending.size(); index++) begin
+        if ((op < reqs.size()) && (pending[index].req.side == reqs[op].side)) continue;
+        if (is_summary[index]) begin
+          slot.slide_occ[op] =
+              model_occupancy(pending[index].book, pending[index].req.side, leaving_leaf);
+          summaries_sent++;
+        end else begin
+          apply_op(pending[index].book, pending[index].req, unused_level, slot.slide_occ[op]);
+          cover_fold++;
+        end
+        pending.delete(index);
+        is_summary.delete(index);
+        break;
       end
-      if (!had_best && has_best) cover_recovered++;
     end
     late_empty_book = emptied_book;
     late_empty_side = emptied_side;
+    if (summaries_sent == 2) cover_slide_summary++;
 
     if (m.bcmd.valid) begin
-      user           = model_user(m, bcmd_book);
+      user           = model_user(m, slot.window, bcmd_book);
       record0        = '0;
       record0.kind   = REC_CMD;
       record0.tag    = m.bcmd.tag;
       record0.status = 4'(m.bcmd.status);
       beat           = {user, 128'(0), record0};
       beat_queue.push_back(beat);
+      beat_slide_book.push_back(slid ? bcmd_book : -1);
     end
-    user = model_user(m, book);
+    user = model_user(m, slot.window, book);
     if (user.flags[FLAG_LOCKED]) cover_locked++;
+    for (int side = 0; side < 2; side++) begin
+      int offset;
+      if (slot.window[side][book] && model_best(book, side_e'(side), offset)) cover_window++;
+    end
     if (user.flags[FLAG_CROSSED]) cover_crossed++;
     if (m.beat) begin
       record0 = '0;
@@ -305,6 +489,7 @@ module tb_best;
       end
       beat = {user, record1, record0};
       beat_queue.push_back(beat);
+      beat_slide_book.push_back(-1);
     end
 
     expected            = '0;
@@ -416,6 +601,8 @@ module tb_best;
     int         other_offset;
     side_e      side;
     slot_meta_t m;
+    fold_req_t  folds        [$];
+    fold_req_t  fold;
 
     book = ($urandom % 100 < 70) ? int'($urandom % 2) : int'($urandom % NUM_BOOKS);
     m    = event_meta(book);
@@ -488,17 +675,67 @@ module tb_best;
       endcase
     end
 
+    if (!m.bcmd.valid && (($urandom % 100) < 3)) begin
+      m.bcmd =
+          slide_command((($urandom % 4) != 0) ? book : int'($urandom % NUM_BOOKS), random_shift());
+      if (m.bcmd.ok && (($urandom % 5) == 0)) begin
+        m.bcmd.ok     = 1'b0;
+        m.bcmd.status = CMD_ST_SLIDE_BUSY;
+      end
+    end
+
+    if (($urandom % 100) < 8) begin
+      fold.book = (($urandom % 100) < 70) ? book : int'($urandom % NUM_BOOKS);
+      fold.req  = make_req(random_side(), 0, OP_ADD);
+      if ((($urandom % 3) == 0) && pick_occupied(fold.book, fold.req.side, offset)) begin
+        fold.req.offset = offset;
+        fold.req.kind   = OP_DRAIN;
+      end else begin
+        fold.req.offset = near_offset(fold.book, fold.req.side);
+      end
+      folds.push_back(fold);
+    end
+
+    slot.window = '0;
+    if (($urandom % 100) < 15) begin
+      for (int flag_side = 0; flag_side < 2; flag_side++) begin
+        for (int flag_book = 0; flag_book < NUM_BOOKS; flag_book++) begin
+          slot.window[flag_side][flag_book] = ($urandom % 100) < 25;
+        end
+      end
+    end
+
     if (m.clear) reqs.delete();
     if (!m.beat) reqs.delete();
     slot.meta = m;
-    build_slot(slot, reqs);
+    build_slot(slot, reqs, folds, ($urandom % 100) < 80);
   endfunction
 
   // DRIVER
   task automatic idle_inputs();
-    meta <= '0;
-    upd  <= '0;
-    occ  <= '0;
+    meta      <= '0;
+    upd       <= '0;
+    occ       <= '0;
+    slide_occ <= '0;
+  endtask
+
+
+  // The ladder's flags after a slot are valid two cycles after its meta and
+  // held until the next slot's replace them
+  task automatic drive_window(window_t flags);
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        window <= flags;
+      end
+    join_none
+  endtask
+
+  task automatic idle_cycles(int count);
+    repeat (count) begin
+      @(posedge clk);
+      idle_inputs();
+    end
   endtask
 
   task automatic drive_slot(slot_s slot, int gap);
@@ -518,14 +755,21 @@ module tb_best;
     end
     credits -= need;
     @(posedge clk);
-    meta <= slot.meta;
-    upd  <= (slot.num_ops > 0) ? slot.upd[0] : '0;
-    occ  <= (slot.num_ops > 0) ? slot.occ[0] : '0;
+    meta      <= slot.meta;
+    upd       <= (slot.num_ops > 0) ? slot.upd[0] : '0;
+    occ       <= (slot.num_ops > 0) ? slot.occ[0] : '0;
+    slide_occ <= slot.slide_occ[0];
     issue_cycles.push_back(cycle + 1);
+    if (log_issues) issue_log.push_back(cycle + 1);
+    drive_window(slot.window);
+    if (slot.meta.bcmd.valid && slot.meta.bcmd.ok && (slot.meta.bcmd.kind == BCMD_SLIDE)) begin
+      slides_driven[slot.meta.bcmd.book]++;
+    end
     @(posedge clk);
-    meta <= '0;
-    upd  <= (slot.num_ops > 1) ? slot.upd[1] : '0;
-    occ  <= (slot.num_ops > 1) ? slot.occ[1] : '0;
+    meta      <= '0;
+    upd       <= (slot.num_ops > 1) ? slot.upd[1] : '0;
+    occ       <= (slot.num_ops > 1) ? slot.occ[1] : '0;
+    slide_occ <= slot.slide_occ[1];
     repeat (gap) begin
       @(posedge clk);
       idle_inputs();
@@ -536,16 +780,23 @@ module tb_best;
     drive_slot(slot, (($urandom % 100) < 70) ? 0 : int'($urandom % 4));
   endtask
 
-  task automatic directed_slot(int book, bcmd_apply_t command, bit clear, op_req_t reqs[$]);
+  task automatic directed_slot_full(int book, bcmd_apply_t command, bit clear, op_req_t reqs[$],
+                                    window_t flags, fold_req_t folds[$], bit send_summary);
     slot_s slot;
     slot.meta      = event_meta(book);
     slot.meta.bcmd = command;
+    slot.window    = flags;
     if (clear) begin
       slot.meta.clear     = 1'b1;
       slot.meta.stale_clr = book_vec_t'(1) << book;
     end
-    build_slot(slot, reqs);
+    build_slot(slot, reqs, folds, send_summary);
     drive_slot(slot, 0);
+  endtask
+
+  task automatic directed_slot(int book, bcmd_apply_t command, bit clear, op_req_t reqs[$]);
+    fold_req_t no_folds[$];
+    directed_slot_full(book, command, clear, reqs, '0, no_folds, 1'b1);
   endtask
 
   // CHECKERS
@@ -556,6 +807,11 @@ module tb_best;
       if (credits > LVL_FIFO_DEPTH) begin
         failed++;
         $display("FAIL cycle %0d: more credits returned than reserved", cycle);
+      end
+      fold_credits = fold_credits + int'(fold_credit);
+      if (fold_credits > FOLD_CREDITS) begin
+        failed++;
+        $display("FAIL cycle %0d: more fold credits returned than snaps sent", cycle);
       end
       if (token.valid) begin
         check_token();
@@ -587,15 +843,45 @@ module tb_best;
     end
   endtask
 
+  // Fold beats may pass slot beats, so each kind is checked in its own order
   task automatic check_beat();
     logic      [WIRE_BEAT_W-1:0] expected;
     lvl_user_t                   want_user;
+    lvl_rec_t                    head_record;
+    head_record = lvl_tdata[LVL_REC_W-1:0];
+    if ((head_record.kind == REC_SNAPSHOT) || (head_record.kind == REC_SLIDE)) begin
+      fold_beats_seen++;
+      if (fold_queue.size() == 0) begin
+        failed++;
+        $display("FAIL cycle %0d: unexpected fold beat %h", cycle, lvl_tdata);
+        return;
+      end
+      expected = fold_queue.pop_front();
+      if (slide_beats_out[fold_book[0]] < fold_slides_before[0]) begin
+        failed++;
+        $display("FAIL cycle %0d: fold beat of book %0d ahead of its slide's command beat", cycle,
+                 fold_book[0]);
+      end
+      void'(fold_book.pop_front());
+      void'(fold_slides_before.pop_front());
+      if ({lvl_tuser, lvl_tdata} !== expected) begin
+        failed++;
+        $display("FAIL cycle %0d: fold beat\n  got  %h %h\n  want %h", cycle, lvl_tuser, lvl_tdata,
+                 expected);
+      end else begin
+        passed++;
+      end
+      return;
+    end
+    slot_beats_seen++;
     if (beat_queue.size() == 0) begin
       failed++;
       $display("FAIL cycle %0d: unexpected level beat", cycle);
       return;
     end
     expected = beat_queue.pop_front();
+    if (beat_slide_book[0] >= 0) slide_beats_out[beat_slide_book[0]]++;
+    void'(beat_slide_book.pop_front());
     if ({lvl_tuser, lvl_tdata} !== expected) begin
       failed++;
       want_user = expected[WIRE_BEAT_W-1-:LVL_USER_W];
@@ -609,6 +895,66 @@ module tb_best;
 
   always @(posedge clk) begin
     lvl_tready <= ($urandom % 100) < ready_percent;
+  end
+
+  // SNAP SOURCE
+  // Sends a snap only while it holds a fold credit, as the ladder does
+  function automatic snap_t random_snap();
+    snap_t value;
+    value       = '0;
+    value.valid = 1'b1;
+    value.done  = ($urandom % 100) < 20;
+    value.book  = book_t'($urandom % NUM_BOOKS);
+    value.feed  = feed_t'($urandom);
+    value.seq   = {32'($urandom), 32'($urandom)};
+    value.price = $urandom;
+    if (!value.done) begin
+      value.side  = random_side();
+      value.qty   = qsum_t'({32'($urandom), 32'($urandom)});
+      value.count = count_t'($urandom);
+      if (($urandom % 8) == 0) begin
+        value.qty   = '0;
+        value.count = '0;
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic [WIRE_BEAT_W-1:0] fold_beat(snap_t value);
+    lvl_user_t user;
+    lvl_rec_t  record;
+    user         = '0;
+    user.seq     = value.seq;
+    user.book    = 4'(value.book);
+    user.feed    = 2'(value.feed);
+    record       = '0;
+    record.kind  = value.done ? REC_SLIDE : REC_SNAPSHOT;
+    record.price = value.price;
+    if (!value.done) begin
+      record.side  = value.side;
+      record.qty   = value.qty;
+      record.count = value.count;
+    end
+    return {user, 128'(0), record};
+  endfunction
+
+  always @(posedge clk) begin
+    snap_t value;
+    value = '0;
+    if (rst_n && (fold_credits > 0) &&
+        ((force_snap_book >= 0) || (snaps_on && (($urandom % 100) < snap_percent)))) begin
+      value = random_snap();
+      if (force_snap_book >= 0) value.book = book_t'(force_snap_book);
+      force_snap_book = -1;
+      fold_credits--;
+      fold_queue.push_back(fold_beat(value));
+      fold_book.push_back(int'(value.book));
+      fold_slides_before.push_back(slides_driven[value.book]);
+      if (slides_driven[value.book] > slide_beats_out[value.book]) cover_snap_behind_slide++;
+      if (lvl_tvalid && !lvl_tready) cover_snap_stalled++;
+      if (fold_credits == 0) cover_credits_out++;
+    end
+    snap <= value;
   end
 
   // DIRECTED CASES
@@ -663,6 +1009,252 @@ module tb_best;
                   make_req(SIDE_BID, 3, OP_ADD), make_req(SIDE_ASK, 4, OP_ADD)});
   endtask
 
+  // SEARCHES TWO CYCLES APART
+  // Each search must finish on its own when the next slot starts another one
+  // for a different book, or for the same side of the same book.
+  int back_to_back_faults = 0;
+
+  function automatic int price_offset(int price);
+    return price % NUM_TICKS;
+  endfunction
+
+  task automatic expect_bid(int book, int price);
+    int offset;
+    if (!model_best(book, SIDE_BID, offset) || (offset != price_offset(price))) begin
+      failed++;
+      $display("FAIL: model best bid of book %0d is not %0d", book, price);
+    end
+  endtask
+
+  task automatic back_to_back_cases();
+    bcmd_apply_t none;
+    op_req_t     no_ops      [$];
+    int          saved_ready;
+    none          = '0;
+    saved_ready   = ready_percent;
+    ready_percent = 100;
+    idle_cycles(4 * LVL_FIFO_DEPTH);
+
+    directed_slot(0, add_command(0, 0), 0, no_ops);
+    directed_slot(1, add_command(1, 0), 0, no_ops);
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(100), OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(99), OP_ADD)});
+    directed_slot(1, none, 0, {make_req(SIDE_BID, price_offset(500), OP_ADD)});
+    directed_slot(1, none, 0, {make_req(SIDE_BID, price_offset(499), OP_ADD)});
+
+    // Two books, deletes in consecutive slots
+    issue_log.delete();
+    log_issues = 1'b1;
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(100), OP_DRAIN)});
+    expect_bid(0, 99);
+    directed_slot(1, none, 0, {make_req(SIDE_BID, price_offset(500), OP_DRAIN)});
+    expect_bid(1, 499);
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, price_offset(700), OP_ADD)});
+    directed_slot(1, none, 0, {make_req(SIDE_ASK, price_offset(700), OP_ADD)});
+
+    // One book, 100 then 99 in consecutive slots
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(100), OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(98), OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(100), OP_DRAIN)});
+    expect_bid(0, 99);
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(99), OP_DRAIN)});
+    expect_bid(0, 98);
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, price_offset(700), OP_QTY)});
+
+    // The same with the next level in another leaf word
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(100), OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(99), OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(98), OP_DRAIN)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(20), OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(100), OP_DRAIN)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(99), OP_DRAIN)});
+    expect_bid(0, 20);
+    directed_slot(1, none, 0, {make_req(SIDE_BID, price_offset(499), OP_DRAIN)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, price_offset(20), OP_DRAIN)});
+    directed_slot(1, none, 0, {make_req(SIDE_ASK, price_offset(700), OP_QTY)});
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, price_offset(700), OP_QTY)});
+
+    // Every slot above must have been issued two cycles after the one before
+    log_issues = 1'b0;
+    for (int index = 1; index < issue_log.size(); index++) begin
+      if (issue_log[index] - issue_log[index-1] != 2) back_to_back_faults++;
+    end
+    if (back_to_back_faults != 0) begin
+      failed++;
+      $display("FAIL: back-to-back search slots were not issued at one every 2 cycles");
+    end
+    ready_percent = saved_ready;
+  endtask
+
+  // SLIDES, WINDOW FLAGS AND FOLDS
+  task automatic expect_best(int book, side_e side, longint price);
+    int offset;
+    if (!model_best(book, side, offset) || (longint'(base_m[book]) + offset != price)) begin
+      failed++;
+      $display("FAIL: model best of book %0d side %0d is not %0d", book, side, price);
+    end
+  endtask
+
+  function automatic bcmd_apply_t accepted_slide(int book, int shift);
+    bcmd_apply_t command;
+    command = slide_command(book, shift);
+    if (!command.ok) begin
+      failed++;
+      $display("FAIL: directed slide of book %0d by %0d refused by the model", book, shift);
+    end
+    return command;
+  endfunction
+
+  task automatic slide_cases();
+    bcmd_apply_t none;
+    bcmd_apply_t refused;
+    op_req_t     no_ops     [$];
+    fold_req_t   no_folds   [$];
+    fold_req_t   folds      [$];
+    fold_req_t   fold;
+    window_t     flags;
+    int          leaf;
+    int          last_block;
+    int unsigned base0;
+    none       = '0;
+    leaf       = LEAF_BITS;
+    last_block = (SUMMARY_BITS - 1) * LEAF_BITS;
+    base0      = NUM_TICKS * 2 + NUM_TICKS / 2;
+
+    // Book 0 with a window that wraps the ladder
+    directed_slot(0, add_command(0, base0), 0, no_ops);
+    directed_slot(1, add_command(1, NUM_TICKS), 0, no_ops);
+    directed_slot(0, none, 0, {make_req(SIDE_BID, leaf + 2, OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, 2 * leaf + 5, OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, 3 * leaf + 1, OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, last_block + 3, OP_ADD)});
+
+    // Up one block with no ops, so both summary updates are sent. A snap of the
+    // book sent right after the slot must still leave after the command beat.
+    directed_slot(0, accepted_slide(0, leaf), 0, no_ops);
+    force_snap_book = 0;
+    expect_best(0, SIDE_BID, base0 + 2 * leaf + 5);
+    expect_best(0, SIDE_ASK, base0 + 3 * leaf + 1);
+
+    // Asks empty down into the block that just entered
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, last_block + 6, OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, 2 * leaf + 1, OP_DRAIN)});
+    expect_best(0, SIDE_ASK, base0 + last_block + 3);
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, last_block - leaf + 3, OP_DRAIN)});
+    expect_best(0, SIDE_ASK, base0 + leaf + last_block + 6);
+    directed_slot(0, none, 0, {make_req(SIDE_BID, leaf + 5, OP_DRAIN)});
+    expect_best(0, SIDE_BID, base0 + leaf + 2);
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, leaf, OP_ADD)});
+
+    // Down one block with a bid modify, so only the ask summary update is sent
+    directed_slot(0, accepted_slide(0, -leaf), 0, {
+                  make_req(SIDE_BID, leaf + 2, OP_DRAIN), make_req(SIDE_BID, 1, OP_ADD)});
+    expect_best(0, SIDE_BID, base0 + 1);
+    expect_best(0, SIDE_ASK, base0 + 2 * leaf);
+
+    // Down two blocks with one ask op, beside the bid summary update
+    directed_slot(0, accepted_slide(0, -2 * leaf), 0, {make_req(SIDE_ASK, 3 * leaf, OP_ADD)});
+    expect_best(0, SIDE_ASK, base0 + leaf);
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, 3 * leaf, OP_DRAIN)});
+    directed_slot(0, none, 0, {make_req(SIDE_BID, 2 * leaf + 1, OP_DRAIN)});
+
+    // Slide of book 1 in a slot whose event is on book 0
+    directed_slot(1, none, 0, {make_req(SIDE_BID, leaf + 3, OP_ADD)});
+    directed_slot(1, none, 0, {make_req(SIDE_ASK, 3 * leaf, OP_ADD)});
+    directed_slot(0, accepted_slide(1, leaf), 0, {make_req(SIDE_BID, 2 * leaf, OP_ADD)});
+    expect_best(1, SIDE_BID, NUM_TICKS + leaf + 3);
+    directed_slot(1, none, 0, {make_req(SIDE_BID, last_block + leaf - 1, OP_ADD)});
+    directed_slot(1, none, 0, {make_req(SIDE_BID, last_block + leaf - 1, OP_DRAIN)});
+    expect_best(1, SIDE_BID, NUM_TICKS + leaf + 3);
+
+    // No summary update in the slot, as when the ladder sends it later
+    directed_slot_full(1, accepted_slide(1, -leaf), 0, no_ops, '0, no_folds, 1'b0);
+    expect_best(1, SIDE_BID, NUM_TICKS + leaf + 3);
+    expect_best(1, SIDE_ASK, NUM_TICKS + 3 * leaf);
+    directed_slot(1, none, 0, no_ops);
+    directed_slot(1, accepted_slide(1, leaf), 0, no_ops);
+
+    // A refused slide changes nothing
+    refused = slide_command(1, 2 * leaf);
+    if (refused.ok || (refused.status != CMD_ST_SLIDE_BEST)) begin
+      failed++;
+      $display("FAIL: the model accepts a slide past the best bid");
+    end
+    directed_slot(1, refused, 0, {make_req(SIDE_ASK, 3 * leaf, OP_QTY)});
+
+    // Window flags hide a side with levels, and a book that was locked
+    flags = '0;
+    flags[SIDE_BID][0] = 1'b1;
+    directed_slot_full(0, none, 0, {make_req(SIDE_ASK, 2 * leaf + 7, OP_ADD)}, flags, no_folds,
+                       1'b1);
+    flags[SIDE_ASK][1] = 1'b1;
+    directed_slot_full(0, none, 0, {make_req(SIDE_BID, 2 * leaf + 7, OP_ADD)}, flags, no_folds,
+                       1'b1);
+    flags[SIDE_ASK][0] = 1'b1;
+    refused            = '0;
+    refused.valid      = 1'b1;
+    refused.ok         = 1'b1;
+    refused.kind       = BCMD_STALE_CLEAR;
+    refused.book       = 1;
+    directed_slot_full(0, refused, 0, no_ops, flags, no_folds, 1'b1);
+    flags = '0;
+    flags[SIDE_ASK][0] = 1'b1;
+    directed_slot_full(0, none, 0, no_ops, flags, no_folds, 1'b1);
+    directed_slot(0, none, 0, no_ops);
+
+    // Folds arrive as occupancy updates in the cycles the slot leaves
+    fold.book = 0;
+    fold.req  = make_req(SIDE_BID, 2 * leaf + 8, OP_ADD);
+    folds.push_back(fold);
+    directed_slot_full(0, none, 0, no_ops, '0, folds, 1'b1);
+    expect_best(0, SIDE_BID, base0 - 2 * leaf + 2 * leaf + 8);
+    folds.delete();
+    fold.book = 1;
+    fold.req  = make_req(SIDE_ASK, 2, OP_ADD);
+    folds.push_back(fold);
+    directed_slot_full(0, none, 0, {make_req(SIDE_BID, 2 * leaf + 8, OP_DRAIN)}, '0, folds, 1'b1);
+    directed_slot(1, none, 0, no_ops);
+    expect_best(1, SIDE_ASK, NUM_TICKS + leaf + 2);
+  endtask
+
+  // Fold beats fill the entries kept for them while slot beats fill theirs
+  task automatic snap_cases();
+    int waited;
+    ready_percent = 100;
+    waited        = 0;
+    while ((credits != LVL_FIFO_DEPTH) || (fold_credits != FOLD_CREDITS)) begin
+      idle_cycles(1);
+      waited++;
+      if (waited > 1000) break;
+    end
+    ready_percent = 0;
+    snap_percent  = 100;
+    snaps_on      = 1'b1;
+    idle_cycles(4);
+    for (int index = 0; index < LVL_FIFO_DEPTH; index++) begin
+      directed_slot(index % 2, '0, 0, {make_req(SIDE_ASK, near_offset(index % 2, SIDE_ASK), OP_ADD)
+                    });
+    end
+    idle_cycles(30);
+    if ((credits != 0) || (fold_credits != 0) || !lvl_tvalid) begin
+      failed++;
+      $display("FAIL: level output stalled with %0d level and %0d fold credits left", credits,
+               fold_credits);
+    end
+    snap_percent  = 40;
+    ready_percent = 30;
+    idle_cycles(200);
+    snap_percent  = 0;
+    ready_percent = 100;
+    idle_cycles(50);
+    if ((credits != LVL_FIFO_DEPTH) || (fold_credits != FOLD_CREDITS) || (fold_queue.size() != 0))
+    begin
+      failed++;
+      $display("FAIL: after the stall %0d level and %0d fold credits came back", credits,
+               fold_credits);
+    end
+  endtask
+
   // MAIN
   int num_slots;
   int seed;
@@ -672,6 +1264,7 @@ module tb_best;
     if (!$value$plusargs("slots=%d", num_slots)) num_slots = 20000;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     idle_inputs();
+    window     = '0;
     lvl_tready = 1'b1;
     reset_model();
     repeat (4) @(posedge clk);
@@ -679,6 +1272,10 @@ module tb_best;
     @(posedge clk);
 
     directed_cases();
+    back_to_back_cases();
+    slide_cases();
+    snap_cases();
+    snaps_on = 1'b1;
 
     for (int index = 0; index < num_slots; index++) begin
       if ((index % 2000) == 0) begin
@@ -688,20 +1285,31 @@ module tb_best;
           2: ready_percent = 15;
           default: ready_percent = 90;
         endcase
+        snap_percent = int'($urandom % 3) * 10;
       end
       random_slot(slot);
       run_slot(slot);
 
       // Reset in the middle of traffic, with the leaf RAMs holding old words
       if (index == num_slots / 2) begin
-        repeat (3) @(posedge clk);
-        idle_inputs();
+        idle_cycles(3);
+        snaps_on = 1'b0;
         rst_n <= 1'b0;
         repeat (3) @(posedge clk);
         beat_queue.delete();
         token_queue.delete();
         issue_cycles.delete();
-        credits = LVL_FIFO_DEPTH;
+        fold_queue.delete();
+        beat_slide_book.delete();
+        fold_book.delete();
+        fold_slides_before.delete();
+        for (int book = 0; book < NUM_BOOKS; book++) begin
+          slides_driven[book]   = 0;
+          slide_beats_out[book] = 0;
+        end
+        credits      = LVL_FIFO_DEPTH;
+        fold_credits = FOLD_CREDITS;
+        snaps_on     = 1'b1;
         reset_model();
         rst_n <= 1'b1;
         @(posedge clk);
@@ -710,23 +1318,36 @@ module tb_best;
     end
 
     ready_percent = 100;
-    repeat (200) @(posedge clk);
-    if (beat_queue.size() != 0 || token_queue.size() != 0) begin
+    snaps_on      = 1'b0;
+    idle_cycles(200);
+    if (beat_queue.size() != 0 || token_queue.size() != 0 || fold_queue.size() != 0) begin
       failed++;
-      $display("FAIL: %0d beats and %0d tokens never came out", beat_queue.size(),
-               token_queue.size());
+      $display("FAIL: %0d beats, %0d fold beats and %0d tokens never came out", beat_queue.size(),
+               fold_queue.size(), token_queue.size());
     end
     if (credits != LVL_FIFO_DEPTH) begin
       failed++;
       $display("FAIL: %0d credits outstanding at the end", LVL_FIFO_DEPTH - credits);
+    end
+    if (fold_credits != FOLD_CREDITS) begin
+      failed++;
+      $display("FAIL: %0d fold credits outstanding at the end", FOLD_CREDITS - fold_credits);
     end
     $display("token latency %0d cycles from i_meta", token_latency);
     $display("cover: best emptied %0d, in second cycle %0d, next slot on that side %0d",
              cover_best_emptied, cover_late_empty, cover_refill_next);
     $display("cover: side recovered %0d, locked %0d, crossed %0d, clears %0d", cover_recovered,
              cover_locked, cover_crossed, cover_clear);
+    $display("cover: slides %0d, with both summary updates %0d, window flags %0d, folds %0d",
+             cover_slide, cover_slide_summary, cover_window, cover_fold);
+    $display("cover: %0d slot and %0d fold beats, snaps while stalled %0d, credits used up %0d",
+             slot_beats_seen, fold_beats_seen, cover_snap_stalled, cover_credits_out);
+    $display("cover: snaps behind their book's slide beat %0d", cover_snap_behind_slide);
     if ((cover_late_empty == 0) || (cover_refill_next == 0) || (cover_recovered == 0) ||
-        (cover_locked == 0) || (cover_crossed == 0) || (cover_clear == 0)) begin
+        (cover_snap_behind_slide == 0) ||
+        (cover_locked == 0) || (cover_crossed == 0) || (cover_clear == 0) ||
+        (cover_slide == 0) || (cover_slide_summary == 0) || (cover_window == 0) ||
+        (cover_fold == 0) || (cover_snap_stalled == 0) || (cover_credits_out == 0)) begin
       failed++;
       $display("FAIL: a cover point was never reached");
     end

@@ -142,7 +142,6 @@ def main():
     params = {(bank, s): any_strike(rng, base) for bank in (0, 1) for s in pool}
     never_added = set(rng.sample(pool, max(1, len(pool) // 16)))
     alive = {s: False for s in pool}
-    addcnt = {s: rng.randrange(16) for s in pool}
     first = {s: True for s in pool}
     calls = []
     d1s = []
@@ -153,12 +152,25 @@ def main():
         """Strike event line for strikes of one block, all added or all removed."""
         block = members[0] // block_strikes
         mask = 0
-        counts = 0
         for s in members:
-            j = s % block_strikes
-            mask |= 1 << j
-            counts |= addcnt[s] << (4 * j)
-        return f"E {block} {int(live)} {mask:x} {counts:x}"
+            mask |= 1 << (s % block_strikes)
+        return f"E {block} {int(live)} {mask:x}"
+
+    def lane_fields(pair, ln_s, bank, force_any=0.0):
+        """Lane fields of a dispatch. Only strikes in a chain go out, and the first
+        dispatch after an add forces its result out."""
+        fields = []
+        for lane, s in enumerate(pair):
+            if s is None or not alive[s]:
+                fields += ["0", str(lane), "0", "0", "0"]
+                continue
+            p = params[(bank, s)]
+            call, put = delta_of(ln_s, p.ln_k, p.inv_m, p.inv_sh, p.c)
+            check(call, ln_s, p)
+            force = 1 if (first[s] or rng.random() < force_any) else 0
+            first[s] = False
+            fields += ["1", str(s), str(force), str(call), str(put)]
+        return fields
 
     def check(call, ln_s, strike):
         if strike.real is not None and strike.real[1] >= SIGMA_ROOT_T_MIN:
@@ -187,6 +199,33 @@ def main():
         gen = 0
         stamp = 1000
         dispatched = 0
+
+        # Three dispatches of one strike within a lane latency, its block removed
+        # and added again behind them at every offset, then a fourth at a new ln S
+        pairs = [[s, s + 1] for s in pool if s % 2 == 0 and s + 1 in pool and alive[s] and alive[s + 1]]
+        if pairs:
+            pair = pairs[0]
+        else:
+            single = next(s for s in pool if alive[s])
+            pair = [single, None] if single % 2 == 0 else [None, single]
+        members = [s for s in pair if s is not None]
+        for offset in range(1, 12):
+            for k in range(4):
+                if k == 3:
+                    for s in members:
+                        alive[s] = False
+                    w.step(offset - 1, [event(members, False)])
+                    for s in members:
+                        alive[s] = True
+                        first[s] = True
+                    w.step(0, [event(members, True)])
+                stamp += 1
+                ln_s = int(round((base + rng.uniform(-1.5, 1.5)) * (1 << FRAC_LN)))
+                fields = lane_fields(pair, ln_s, bank)
+                w.step(40 if k == 0 else (0 if k == 3 else 2),
+                       [f"D 0 {bank} {gen} {ln_s} {stamp:x} " + " ".join(fields)])
+                dispatched += 1
+
         while dispatched < args.dispatches:
             if rng.random() < 0.1:
                 bank ^= 1
@@ -227,6 +266,10 @@ def main():
                     i += 1
                 previous = pair
 
+                # The dispatch sees the chain before this step's strike event, so an
+                # event on one of its strikes drops it in the lanes
+                fields = lane_fields(pair, ln_s, bank, 0.05)
+
                 # Strike add or removal in this step, often on a strike of this dispatch,
                 # and often on more strikes of its block
                 if rng.random() < 0.04:
@@ -245,24 +288,9 @@ def main():
                     else:
                         for s in members:
                             alive[s] = True
-                            addcnt[s] = (addcnt[s] + 1) % 16
                             first[s] = True
                         lines.append(event(members, True))
 
-                fields = []
-                for lane, s in enumerate(pair):
-                    if s is None:
-                        fields += ["0", str(lane), "0", "0", "0", "0"]
-                        continue
-                    p = params[(bank, s)]
-                    call, put = delta_of(ln_s, p.ln_k, p.inv_m, p.inv_sh, p.c)
-                    check(call, ln_s, p)
-                    count = addcnt[s]
-                    if rng.random() < 0.03:
-                        count = (count + 15) % 16  # stale add count
-                    force = 1 if (first[s] or rng.random() < 0.05) else 0
-                    first[s] = False
-                    fields += ["1", str(s), str(count), str(force), str(call), str(put)]
                 lines.append(f"D {book} {bank} {gen} {ln_s} {stamp:x} " + " ".join(fields))
                 dispatched += 1
 

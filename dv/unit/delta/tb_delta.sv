@@ -27,6 +27,7 @@ module tb_delta;
     dispatch_t dispatch;
     int        call[NUM_LANES];
     int        put[NUM_LANES];
+    bit        killed[NUM_LANES];  // an add or removal of the strike came after the dispatch
   } flight_t;
 
   typedef struct {
@@ -138,21 +139,19 @@ module tb_delta;
           step.prm.win = '{lo: 32'h5a5a5a5a, hi: 32'ha5a5a5a5};
         end
         "E": begin
-          logic [BLOCK_STRIKES-1:0]               mask;
-          logic [BLOCK_STRIKES-1:0][ADDCNT_W-1:0] counts;
-          fields = $sscanf(line, "E %d %d %h %h", a[0], a[1], mask, counts);
-          step.has_evt    = 1'b1;
-          step.evt.valid  = 1'b1;
-          step.evt.block  = block_t'(a[0]);
-          step.evt.alive  = a[1][0];
-          step.evt.mask   = mask;
-          step.evt.addcnt = counts;
-          fields -= 3;
+          logic [BLOCK_STRIKES-1:0] mask;
+          fields = $sscanf(line, "E %d %d %h", a[0], a[1], mask);
+          step.has_evt   = 1'b1;
+          step.evt.valid = 1'b1;
+          step.evt.block = block_t'(a[0]);
+          step.evt.alive = a[1][0];
+          step.evt.mask  = mask;
+          fields -= 2;
         end
         "D": begin
           fields = $sscanf(
               line,
-              "D %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d %d",
+              "D %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d",
               a[0],
               a[1],
               a[2],
@@ -167,9 +166,7 @@ module tb_delta;
               a[10],
               a[11],
               a[12],
-              a[13],
-              a[14],
-              a[15]
+              a[13]
           );
           step.has_dispatch = 1'b1;
           step.dispatch.valid = 1'b1;
@@ -179,14 +176,13 @@ module tb_delta;
           step.dispatch.ln_s = a[3];
           step.dispatch.stamp = stamp;
           for (int l = 0; l < NUM_LANES; l++) begin
-            step.dispatch.lane[l].valid      = a[4+6*l][0];
-            step.dispatch.lane[l].strike     = strike_t'(a[5+6*l]);
-            step.dispatch.lane[l].addcnt     = addcnt_t'(a[6+6*l]);
-            step.dispatch.lane[l].force_emit = a[7+6*l][0];
-            step.call[l]                     = a[8+6*l];
-            step.put[l]                      = a[9+6*l];
+            step.dispatch.lane[l].valid      = a[4+5*l][0];
+            step.dispatch.lane[l].strike     = strike_t'(a[5+5*l]);
+            step.dispatch.lane[l].force_emit = a[6+5*l][0];
+            step.call[l]                     = a[7+5*l];
+            step.put[l]                      = a[8+5*l];
           end
-          fields -= 10;
+          fields -= 14;
         end
         default: fields = 1;
       endcase
@@ -197,8 +193,8 @@ module tb_delta;
   endtask
 
   // CHANGE-FILTER MODEL
-  logic    m_alive  [NUM_STRIKES];
-  addcnt_t m_addcnt [NUM_STRIKES];
+  // m_emitted only checks the stimulus: a strike that has not emitted since its
+  // add must be dispatched with its result forced out.
   logic    m_emitted[NUM_STRIKES];
   int      m_last   [NUM_STRIKES];
   int      m_sent_at[NUM_STRIKES];
@@ -219,17 +215,17 @@ module tb_delta;
         int s;
         if (!evt.mask[j]) continue;
         s = int'(evt.block) * BLOCK_STRIKES + j;
+        // Every result of the strike still in the lane is dropped
         for (int k = 0; k < flights.size(); k++) begin
           for (int l = 0; l < NUM_LANES; l++) begin
             if (flights[k].dispatch.lane[l].valid && int'(flights[k].dispatch.lane[l].strike) == s)
+            begin
               evt_in_flight++;
+              flights[k].killed[l] = 1'b1;
+            end
           end
         end
-        m_alive[s] = evt.alive;
-        if (evt.alive) begin
-          m_addcnt[s]  = evt.addcnt[j];
-          m_emitted[s] = 1'b0;
-        end
+        m_emitted[s] = 1'b0;
       end
     end
     while (flights.size() != 0 && flights[0].cycle + FILTER_DELAY == cycle) begin
@@ -243,19 +239,21 @@ module tb_delta;
         lane_req_t req;
         req = flight.dispatch.lane[l];
         if (!req.valid) continue;
-        if (!m_alive[req.strike] || m_addcnt[req.strike] != req.addcnt) begin
+        if (flight.killed[l]) begin
           dropped++;
           continue;
+        end
+        if (!m_emitted[req.strike] && !req.force_emit) begin
+          $fatal(1, "stimulus: strike %0d dispatched unforced before its first result", req.strike);
         end
         results[l].push_back('{cycle: cycle + 1,
                              result: '{
                                  valid: 1'b1,
                                  strike: req.strike,
-                                 addcnt: req.addcnt,
                                  rail: rail_of(flight.call[l])
                              }
                              });
-        if (m_emitted[req.strike] && m_last[req.strike] == flight.call[l]) begin
+        if (m_last[req.strike] == flight.call[l]) begin
           if (!req.force_emit) begin
             suppressed++;
             continue;
@@ -375,7 +373,6 @@ module tb_delta;
     expected.delete();
     for (int l = 0; l < NUM_LANES; l++) results[l].delete();
     for (int s = 0; s < NUM_STRIKES; s++) begin
-      m_alive[s]   = 1'b0;
       m_emitted[s] = 1'b0;
       m_sent_at[s] = -100;
     end
@@ -405,8 +402,6 @@ module tb_delta;
     load(vectors);
     $display("tb_delta: %0d steps from %s", steps.size(), vectors);
     for (int s = 0; s < NUM_STRIKES; s++) begin
-      m_alive[s]   = 1'b0;
-      m_addcnt[s]  = '0;
       m_emitted[s] = 1'b0;
       m_last[s]    = 0;
       m_sent_at[s] = -100;
@@ -466,7 +461,7 @@ module tb_delta;
           dispatch = step.dispatch;
           credits--;
           flights.push_back('{cycle: cycle, dispatch: step.dispatch, call: step.call,
-                            put: step.put});
+                            put: step.put, killed: '{default: 1'b0}});
           for (int l = 0; l < NUM_LANES; l++) begin
             if (step.dispatch.lane[l].valid) begin
               int s;

@@ -2,7 +2,7 @@
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 OUT=${1:-build/ingress_cfg}
-RTL="rtl/pkg/qlb_pkg.sv rtl/common/qlb_fifo.sv rtl/common/qlb_skid.sv rtl/units/qlb_ingress.sv rtl/units/qlb_cfg.sv"
+RTL="rtl/pkg/qlb_pkg.sv rtl/common/qlb_fifo.sv rtl/units/qlb_ingress.sv rtl/units/qlb_cfg.sv"
 TB=dv/unit/ingress_cfg/tb_ingress_cfg.sv
 rc=0
 for build in full small; do

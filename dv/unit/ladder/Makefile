@@ -6,10 +6,11 @@ CYCLES ?= 200000
 
 # Unwritten RAM words and flops start random, so nothing passes by reading zeros
 VERILATOR_SIM := verilator --binary --timing --assert --x-assign unique --x-initial unique \
-                 --build-jobs 4 -Wno-lint -Wno-style
+                 --build-jobs 4 --unroll-count 1 -Wno-lint -Wno-style \
+                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 SIM_ARGS := +verilator+rand+reset+2 +seed=$(SEED) +cycles=$(CYCLES)
 RTL := $(ROOT)/rtl/pkg/qlb_pkg.sv $(ROOT)/rtl/common/qlb_ram_1r1w.sv \
-       $(ROOT)/rtl/units/qlb_ladder_side.sv $(ROOT)/rtl/units/qlb_ladder.sv
+       $(wildcard $(ROOT)/rtl/units/qlb_ladder*.sv)
 
 SIZES := full small
 define_full  :=
@@ -21,10 +22,17 @@ test: $(foreach size,$(SIZES),run_$(size))
 
 $(BUILD)/%/tb: $(RTL) tb_qlb_ladder.sv tb.f
 	mkdir -p $(BUILD)/$*
-	$(VERILATOR_SIM) $(define_$*) -Mdir $(BUILD)/$* --top-module tb_qlb_ladder -o tb -F tb.f
+	$(VERILATOR_SIM) $(define_$*) -Mdir $(BUILD)/$* --top-module tb_qlb_ladder -o tb -F tb.f \
+	  tb_qlb_ladder.sv
 
-run_%: $(BUILD)/%/tb
+$(BUILD)/%/tb_slide: $(RTL) tb_qlb_ladder_slide.sv tb.f
+	mkdir -p $(BUILD)/$*_slide
+	$(VERILATOR_SIM) $(define_$*) -Mdir $(BUILD)/$*_slide --top-module tb_qlb_ladder_slide \
+	  -o ../$*/tb_slide -F tb.f tb_qlb_ladder_slide.sv
+
+run_%: $(BUILD)/%/tb $(BUILD)/%/tb_slide
 	$< $(SIM_ARGS)
+	$(BUILD)/$*/tb_slide +verilator+rand+reset+2 +seed=$(SEED)
 
 lint:
 	for define in "" -DQLB_SMALL; do \

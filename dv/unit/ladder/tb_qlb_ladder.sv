@@ -18,15 +18,34 @@ module tb_qlb_ladder;
   occ_upd_t   out_occ;
   cnt_evt_t   out_cnt;
 
+  occ_upd_t                  out_slide_occ;
+  slide_req_t                out_slide_req;
+  snap_t                     out_snap;
+  logic [1:0][NUM_BOOKS-1:0] out_window;
+  logic                      out_slot_hold;
+  cmd_done_t                 out_cmd_done;
+  book_vec_t                 out_pending;
+
   qlb_ladder u_dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_meta (meta),
-      .i_lop  (lop),
-      .o_meta (out_meta),
-      .o_upd  (out_upd),
-      .o_occ  (out_occ),
-      .o_cnt  (out_cnt)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_meta          (meta),
+      .i_lop           (lop),
+      .o_meta          (out_meta),
+      .o_upd           (out_upd),
+      .o_occ           (out_occ),
+      .o_cnt           (out_cnt),
+      .o_slide_occ     (out_slide_occ),
+      .o_slide_req     (out_slide_req),
+      .i_rb_add        ('0),
+      .i_walk_done     ('0),
+      .o_snap          (out_snap),
+      .i_fold_credit   (1'b0),
+      .o_window        (out_window),
+      .o_slot_hold     (out_slot_hold),
+      .i_guard_slots   (GUARD_W'(16)),
+      .o_slide_cmd_done(out_cmd_done),
+      .o_slide_pending (out_pending)
   );
 
   initial clk = 1'b0;
@@ -403,8 +422,9 @@ module tb_qlb_ladder;
       tick = int'(price % longint'(NUM_TICKS));
       legal_delta(model_qty[book][s][tick], model_count[book][s][tick], qty_delta, count_delta);
     end else begin
+      // Orders beyond the window edge are counted, so only sizes change there
       qty_delta   = rand_range(-QTY_MAX, QTY_MAX);
-      count_delta = int'($urandom_range(0, 2)) - 1;
+      count_delta = 0;
     end
     op.valid       = 1'b1;
     op.book        = book_t'(book);
@@ -412,6 +432,15 @@ module tb_qlb_ladder;
     op.price       = price_t'(price);
     op.qty_delta   = (QTY_W + 1)'(qty_delta);
     op.count_delta = 2'(count_delta);
+    return op;
+  endfunction
+
+  // The second op of a slot is the add half of a price-moving modify
+  function automatic lop_t make_add(int book, side_e side);
+    lop_t op;
+    op = make_op(book, side);
+    op.count_delta = 2'sd1;
+    op.qty_delta = (QTY_W + 1)'(rand_range(1, QTY_MAX));
     return op;
   endfunction
 
@@ -465,7 +494,7 @@ module tb_qlb_ladder;
     if (in_slot) begin
       in_slot = 1'b0;
       if (chance(phase.op)) begin
-        lop = make_op(slot_book, slot_side);
+        lop = make_add(slot_book, slot_side);
         apply_op(lop);
       end
     end else if (!chance(phase.idle)) begin
@@ -478,6 +507,10 @@ module tb_qlb_ladder;
       meta.clear = chance(phase.clear);
       meta.bcmd.valid = chance(phase.command);
       meta.bcmd.ok = chance(75);
+      // Slides have a testbench of their own
+      if (meta.bcmd.kind == BCMD_SLIDE) begin
+        meta.bcmd.kind = BCMD_STALE_CLEAR;
+      end
       meta.bcmd.book = book_t'(pick_book());
       if (meta.bcmd.kind == BCMD_ADD_INSTR) begin
         meta.bcmd.base = price_t'(pick_base());
@@ -497,6 +530,13 @@ module tb_qlb_ladder;
   function automatic void check_cycle();
     if (out_cnt.valid) begin
       fail("o_cnt valid with no count source");
+    end
+    if (out_snap.valid || out_slide_req.valid || out_cmd_done.valid || out_slot_hold
+        || (out_window != '0) || (out_pending != '0)) begin
+      fail("slide output active with no slide command");
+    end
+    if (out_slide_occ.valid) begin
+      fail("o_slide_occ valid with no slide command");
     end
 
     while ((exp_ops.size() > 0) && (exp_ops[0].due < cycle)) begin

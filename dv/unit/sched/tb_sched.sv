@@ -2,7 +2,7 @@
 module tb_sched;
   import qlb_pkg::*;
 
-  localparam int LANE_LAT = 14;  // dispatch to result in the lane model
+  localparam int LANE_LAT = 13;  // dispatch seen to result driven, as in qlb_delta
   localparam int CREDIT_LAT = 16;  // dispatch to credit return when the consumer is ready
   localparam int HIST = 8;  // snapshots kept for the dispatch check
   localparam int CHAIN_BLOCKS = (NUM_BLOCKS >= 32) ? 16 : 1;
@@ -109,7 +109,8 @@ module tb_sched;
 
   // Lane view, from the strike events only
   bit lane_alive[NUM_STRIKES];
-  addcnt_t lane_addcnt[NUM_STRIKES];
+  int last_evt_cyc[NUM_STRIKES];  // cycle of the newest add or removal
+  int last_disp_cyc[NUM_STRIKES];  // cycle of the newest dispatch
   int evt_count;
   int evt_beats;
   int done_seen;
@@ -120,8 +121,12 @@ module tb_sched;
   ln_t d_ln[NUM_STRIKES];
   bit d_bank[NUM_STRIKES];
   gen_t d_gen[NUM_STRIKES];
-  rail_e rail_now[NUM_STRIKES];  // rail of the last result with a current add count
+  // Rail the scheduler must hold: none from an add or a dispatch on, set by a
+  // result only when no younger dispatch or change of the strike came after it
+  rail_e rail_now[NUM_STRIKES];
+  int rail_errors;
   int disp_count;
+  int disp_of_book[NUM_BOOKS];
   int disp_of_stamp[seq_t];
   int strike_disp_of_stamp[seq_t][strike_t];
 
@@ -144,7 +149,12 @@ module tb_sched;
   typedef struct {
     int        due;
     dispatch_t d;
+    bit        killed[NUM_LANES];  // an add or removal of the strike came after the dispatch
   } inflight_s;
+
+  int         killed_count;
+  strike_t    touched[$];  // strikes whose rail may have changed at this edge
+  strike_t    touched_next[$];
 
   inflight_s  inflight                                                  [$];
   int         credit_due                                                [$];
@@ -187,6 +197,8 @@ module tb_sched;
     sidx = (cyc - 3) % HIST;
     if (!rst_n) return;
     if (scmd_done.valid) done_seen++;
+    touched = touched_next;
+    touched_next.delete();
 
     // Strike events, one block at a time
     if (strike_evt.valid) begin
@@ -199,10 +211,21 @@ module tb_sched;
         cycle_check(strike_evt.alive || lane_alive[s], $sformatf(
                     "removal of strike %0d that the lanes do not hold", s));
         evt_count++;
-        lane_alive[s]  = strike_evt.alive;
-        lane_addcnt[s] = strike_evt.addcnt[j];
-        d_seen[s]      = 1'b0;
-        rail_now[s]    = RAIL_NONE;
+        touched.push_back(s);
+        lane_alive[s]   = strike_evt.alive;
+        last_evt_cyc[s] = cyc;
+        d_seen[s]       = 1'b0;
+        rail_now[s]     = RAIL_NONE;
+        // The lanes drop every result of the strike still in flight
+        for (int k = 0; k < inflight.size(); k++) begin
+          for (int l = 0; l < NUM_LANES; l++) begin
+            if (inflight[k].due > cyc && inflight[k].d.lane[l].valid
+                && inflight[k].d.lane[l].strike == s) begin
+              inflight[k].killed[l] = 1'b1;
+              killed_count++;
+            end
+          end
+        end
       end
     end
 
@@ -211,7 +234,12 @@ module tb_sched;
       book_s b;
       int    blk;
       b = snap[sidx][dispatch.book];
+      // The token applied in the dispatch cycle must already hold a book back
+      cycle_check(snap[(cyc-2)%HIST][dispatch.book].has_mid
+                  && !snap[(cyc-2)%HIST][dispatch.book].stale, $sformatf(
+                  "dispatch for book %0d in the cycle its token holds it", dispatch.book));
       disp_count++;
+      disp_of_book[dispatch.book]++;
       outstanding++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
       cycle_check(outstanding <= DLT_FIFO_DEPTH, "dispatch beyond the delta credits");
@@ -222,7 +250,16 @@ module tb_sched;
       cycle_check(dispatch.stamp == b.stamp, $sformatf(
                   "dispatch stamp %0d, model %0d", dispatch.stamp, b.stamp));
       cycle_check(dispatch.bank == b.bank && dispatch.gen == b.gen, "dispatch bank or generation");
-      inflight.push_back('{due: cyc + LANE_LAT, d: dispatch});
+      begin
+        inflight_s f;
+        f = '{due: cyc + LANE_LAT, d: dispatch, killed: '{default: 1'b0}};
+        for (int l = 0; l < NUM_LANES; l++) begin
+          f.killed[l] = strike_evt.valid && dispatch.lane[l].valid
+              && (int'(dispatch.lane[l].strike) / BLOCK_STRIKES == int'(strike_evt.block))
+              && strike_evt.mask[int'(dispatch.lane[l].strike)%BLOCK_STRIKES];
+        end
+        inflight.push_back(f);
+      end
       credit_due.push_back(cyc + CREDIT_LAT);
       if (!disp_of_stamp.exists(dispatch.stamp)) disp_of_stamp[dispatch.stamp] = 0;
       for (int l = 0; l < NUM_LANES; l++) begin
@@ -238,19 +275,17 @@ module tb_sched;
           cycle_check(int'(s[0]) == l, $sformatf("strike %0d in lane %0d", s, l));
           cycle_check(snap_own_valid[sidx][blk] && snap_owner[sidx][blk] == dispatch.book,
                       $sformatf("strike %0d not in the chain of book %0d", s, dispatch.book));
-          cycle_check(lane_alive[s] && lane_addcnt[s] == dispatch.lane[l].addcnt, $sformatf(
-                      "strike %0d dispatched with add count %0d, lanes hold %0d alive %0d",
-                      s,
-                      dispatch.lane[l].addcnt,
-                      lane_addcnt[s],
-                      lane_alive[s]
-                      ));
+          cycle_check(lane_alive[s] && last_evt_cyc[s] < cyc, $sformatf(
+                      "strike %0d dispatched while the lanes hold it removed", s));
           cycle_check(!d_seen[s] || d_stamp[s] <= dispatch.stamp, $sformatf(
                       "stamp of strike %0d went back", s));
           cycle_check(dispatch.lane[l].force_emit == !d_seen[s], $sformatf(
                       "force flag of strike %0d", s));
           d_seen[s]  = 1'b1;
           d_stamp[s] = dispatch.stamp;
+          last_disp_cyc[s] = cyc;
+          rail_now[s] = RAIL_NONE;
+          touched.push_back(s);
           d_ln[s]    = dispatch.ln_s;
           d_bank[s]  = dispatch.bank;
           d_gen[s]   = dispatch.gen;
@@ -272,6 +307,23 @@ module tb_sched;
       if (timing_on && first_disp_cycle < 0) first_disp_cycle = cyc;
       last_disp_cycle = cyc;
     end
+
+    // Rail and chain state of the scheduler against the model
+    foreach (touched[i]) begin
+      strike_t s;
+      s = touched[i];
+      if (u_dut.strike_rail[s] != rail_now[s] || u_dut.strike_valid[s] != lane_alive[s]) begin
+        rail_errors++;
+        cycle_check(1'b0, $sformatf(
+                    "strike %0d rail %0d valid %0d, model %0d %0d",
+                    s,
+                    u_dut.strike_rail[s],
+                    u_dut.strike_valid[s],
+                    rail_now[s],
+                    lane_alive[s]
+                    ));
+      end
+    end
   endtask
 
   task automatic drive_lanes();
@@ -284,13 +336,15 @@ module tb_sched;
         if (f.d.lane[l].valid) begin
           strike_t s;
           s = f.d.lane[l].strike;
+          if (f.killed[l]) continue;
           result[l].valid = 1'b1;
           result[l].strike = s;
-          result[l].addcnt = f.d.lane[l].addcnt;
           result[l].rail = lane_rail(f.d.ln_s, win_lo[f.d.bank][s], win_hi[f.d.bank][s]);
-          if (lane_alive[s] && lane_addcnt[s] == f.d.lane[l].addcnt) begin
+          if (lane_alive[s] && last_evt_cyc[s] < f.due - LANE_LAT
+              && last_disp_cyc[s] == f.due - LANE_LAT) begin
             rail_now[s] = result[l].rail;
           end
+          touched_next.push_back(s);
         end
       end
       // One dispatch a cycle leaves the lanes
@@ -580,6 +634,12 @@ module tb_sched;
               "  %s: strike %0d alive %0d in lanes, model %0d", name, s, lane_alive[s], m_valid[s]
           );
       end
+      if (u_dut.strike_rail[s] != rail_now[s] || u_dut.strike_valid[s] != lane_alive[s]) begin
+        bad++;
+        if (bad < 8)
+          $display("  %s: strike %0d rail %0d, model %0d", name, s, u_dut.strike_rail[s],
+                   rail_now[s]);
+      end
       if (!m_valid[s]) continue;
       b = books[owner[blk]];
       if (!b.has_mid || b.stale) continue;
@@ -666,6 +726,278 @@ module tb_sched;
     end
   endtask
 
+
+  // REVIEW CASES
+  // Each case starts from reset, so the block unions hold only its own windows
+  task automatic reset_dut();
+    inflight.delete();
+    credit_due.delete();
+    touched.delete();
+    touched_next.delete();
+    outstanding = 0;
+    token_pending = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) step();
+    for (int u = 0; u < NUM_BOOKS; u++) books[u] = '{default: 0};
+    for (int f = 0; f < NUM_FEEDS; f++) mq[f].delete();
+    for (int s = 0; s < NUM_STRIKES; s++) begin
+      m_valid[s] = 0;
+      lane_alive[s] = 0;
+      last_evt_cyc[s] = -1;
+      last_disp_cyc[s] = -1;
+      d_seen[s] = 0;
+      rail_now[s] = RAIL_NONE;
+      add_stamp[s] = 0;
+    end
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      own_valid[b] = 0;
+      owner[b] = '0;
+    end
+    for (int h = 0; h < HIST; h++) begin
+      snap[h] = books;
+      snap_own_valid[h] = own_valid;
+      snap_owner[h] = owner;
+    end
+    rst_n = 1'b1;
+    idle(4);
+  endtask
+
+  // ln S of a mid given in ticks
+  function automatic ln_t ln_of(real ticks);
+    return ln_t'(longint'($ln(2.0 * ticks) * real'(ONE)));
+  endfunction
+
+  // Token of an old or duplicate sequence, which the book pipeline dropped
+  task automatic dropped_token(input int book, input seq_t seq);
+    mid_token_t t;
+    t = '0;
+    t.valid = 1'b1;
+    t.feed = feed_of(book);
+    t.seq = seq;
+    t.seq_ok = 1'b0;
+    t.stale = stale_vec();
+    token_next = t;
+    token_pending = 1'b1;
+    step();
+    step();
+    step();
+    check(!scmd_done.valid, $sformatf("command applied by the dropped token of sequence %0d", seq));
+  endtask
+
+  // Dispatches of the given stamp to the strikes of a range
+  function automatic int dispatched_with(seq_t stamp, int first, int count);
+    int n;
+    n = 0;
+    for (int s = first; s < first + count; s++) begin
+      if (strike_disp_of_stamp.exists(stamp) && strike_disp_of_stamp[stamp].exists(strike_t'(s)))
+        n += strike_disp_of_stamp[stamp][strike_t'(s)];
+    end
+    return n;
+  endfunction
+
+  // The mid jumps across every window of a block, away from the rails
+  task automatic case_skip_jump(inout int tag);
+    mask_t full_mask;
+    seq_t  stamp;
+    full_mask = '1;
+    reset_dut();
+    // Windows of 600 ticks whose union is 9,000 to 10,500
+    for (int j = 0; j < BLOCK_STRIKES; j++) begin
+      real lo;
+      lo = 9000.0 + 900.0 * j / (BLOCK_STRIKES - 1);
+      for (int k = 0; k < 2; k++) host_write(j, k[0], ln_of(lo), ln_of(lo + 600.0), 1'b1, 1'b1);
+    end
+    push_cmd(SCMD_ADD_BLOCK, 0, 0, full_mask, 1'b1, '0, tag++);
+    flush_cmds(0);
+    for (int dir = 0; dir < 2; dir++) begin
+      int at_rail;
+      real from;
+      real to;
+      from = (dir == 0) ? 8800.0 : 10800.0;
+      to   = (dir == 0) ? 10800.0 : 8800.0;
+      mid(0, ln_of(from));
+      quiesce();
+      at_rail = 0;
+      for (int j = 0; j < BLOCK_STRIKES; j++) begin
+        at_rail += int'(rail_now[j] == ((dir == 0) ? RAIL_LOW : RAIL_HIGH));
+      end
+      check(at_rail == BLOCK_STRIKES, $sformatf(
+            "skip jump %0d: %0d of %0d strikes at the rail", dir, at_rail, BLOCK_STRIKES));
+      // The ask side empties, and the book comes back on the far side of the union
+      send_token(0, 1'b1, 1'b0, '0, stale_vec());
+      quiesce();
+      stamp = feed_seq[feed_of(0)] + 1;
+      mid(0, ln_of(to));
+      quiesce();
+      check(dispatched_with(stamp, 0, BLOCK_STRIKES) == BLOCK_STRIKES, $sformatf(
+            "skip jump %0d: %0d of %0d strikes refreshed after the jump",
+            dir,
+            dispatched_with(stamp, 0, BLOCK_STRIKES),
+            BLOCK_STRIKES
+            ));
+      check_final($sformatf("skip jump %0d", dir));
+    end
+  endtask
+
+  // A result comes back while a younger dispatch of its strike is in flight
+  task automatic case_overtaken(inout int tag);
+    int iteration;
+    reset_dut();
+    for (int k = 0; k < 2; k++) host_write(0, k[0], ln_of(9000.0), ln_of(9600.0), 1'b1, 1'b1);
+    push_cmd(SCMD_ADD_STRIKE, 0, 0, '0, 1'b1, '0, tag++);
+    flush_cmds(0);
+    iteration = 0;
+    for (int second = 3; second <= 9; second += 2) begin
+      for (int third = 3; third <= 17; third++) begin
+        // Delta of about 0.3 and no rail, then below, inside and below again
+        mid(0, ln_of(9300.0 + iteration));
+        quiesce();
+        iteration++;
+        mid(0, ln_of(8800.0));
+        idle(second - 3);
+        mid(0, ln_of(9250.0));
+        idle(third - 3);
+        mid(0, ln_of(8700.0));
+        quiesce();
+        check(d_ln[0] == ln_of(8700.0), $sformatf(
+              "overtaken %0d %0d: strike 0 last computed at ln S %0d", second, third, d_ln[0]));
+        check_final($sformatf("overtaken %0d %0d", second, third));
+      end
+    end
+  endtask
+
+  // A gap marks several books stale, one of them through an unsubscribed event
+  task automatic case_gap(inout int tag);
+    mask_t     full_mask;
+    book_vec_t v;
+    int        count0;
+    int        count1;
+    seq_t      clear_stamp;
+    full_mask = '1;
+    reset_dut();
+    write_windows(0, 2 * CHAIN_STRIKES);
+    for (int b = 0; b < CHAIN_BLOCKS; b++) begin
+      push_cmd(SCMD_ADD_BLOCK, 0, b * BLOCK_STRIKES, full_mask, 1'b1, '0, tag++);
+      push_cmd(SCMD_ADD_BLOCK, 1, (CHAIN_BLOCKS + b) * BLOCK_STRIKES, full_mask, 1'b1, '0, tag++);
+      flush_cmds(0);
+      flush_cmds(1);
+    end
+    mid(0, base_ln);
+    mid(1, base_ln);
+    quiesce();
+    check_final("gap setup");
+
+    // Both books refresh, and a gap on feed 0 stops them, with a swap in its slot
+    mid(0, base_ln + ONE / 3);
+    mid(1, base_ln - ONE / 3);
+    push_cmd(SCMD_BANK_SWAP, 0, 0, '0, 1'b1, '0, tag++);
+    v = stale_vec();
+    v[0] = 1'b1;
+    v[1] = 1'b1;
+    send_token(2 % NUM_BOOKS, 1'b0, 1'b0, '0, v, 0, 0, feed_of(0));
+    count0 = disp_of_book[0];
+    count1 = disp_of_book[1];
+    idle(60);
+    check(disp_of_book[0] == count0 && disp_of_book[1] == count1, $sformatf(
+          "gap: %0d and %0d dispatches for stale books", disp_of_book[0] - count0,
+          disp_of_book[1] - count1));
+    check(gen[0] == 1 && active_bank[0], "gap: swap in the gap slot applied");
+
+    // A swap for a stale book is applied and its refresh held
+    push_cmd(SCMD_BANK_SWAP, 1, 0, '0, 1'b1, '0, tag++);
+    send_token(1, 1'b0, 1'b0, '0, v);
+    idle(40);
+    check(disp_of_book[0] == count0 && disp_of_book[1] == count1, "gap: swap of a stale book refreshed");
+    check(gen[1] == 1 && active_bank[1], "gap: swap of a stale book applied");
+
+    // Clearing book 1 refreshes its whole chain with the new bank, book 0 still held
+    v[1] = 1'b0;
+    clear_stamp = feed_seq[feed_of(1)] + 1;
+    send_token(1, 1'b0, 1'b0, '0, v);
+    quiesce();
+    check(dispatched_with(clear_stamp, CHAIN_STRIKES, CHAIN_STRIKES) == CHAIN_STRIKES, $sformatf(
+          "gap: %0d of %0d strikes of book 1 refreshed at the clear",
+          dispatched_with(clear_stamp, CHAIN_STRIKES, CHAIN_STRIKES), CHAIN_STRIKES));
+    check(disp_of_book[0] == count0, "gap: book 0 refreshed while stale");
+    v[0] = 1'b0;
+    send_token(0, 1'b0, 1'b0, '0, v);
+    quiesce();
+    check_final("gap");
+  endtask
+
+  // Tokens of dropped events apply no command and give no stamp
+  task automatic case_dropped(inout int tag);
+    seq_t named;
+    int   count;
+    int   done_before;
+    gen_t gen_before;
+    for (int named_cmd = 0; named_cmd < 2; named_cmd++) begin
+      quiesce();
+      named = feed_seq[feed_of(0)] - 5;
+      push_cmd(SCMD_BANK_SWAP, 0, 0, '0, !named_cmd[0], named_cmd[0] ? named : '0, tag++);
+      count = disp_of_book[0];
+      done_before = done_seen;
+      gen_before = gen[0];
+      dropped_token(0, named_cmd[0] ? named + 2 : feed_seq[feed_of(0)] - 1);
+      dropped_token(0, feed_seq[feed_of(0)]);
+      idle(30);
+      check(done_seen == done_before && gen[0] == gen_before && !scmd_empty[feed_of(0)],
+            $sformatf("dropped %0d: command applied by a dropped event", named_cmd));
+      check(disp_of_book[0] == count, $sformatf("dropped %0d: refresh from a dropped event",
+                                                named_cmd));
+      // The next in-order token applies it and stamps the refresh
+      send_token(0, 1'b0, 1'b0, '0, stale_vec());
+      quiesce();
+      check(gen[0] == gen_before + 1'b1 && scmd_empty[feed_of(0)], $sformatf(
+            "dropped %0d: command applied by the next token", named_cmd));
+      check(dispatched_with(feed_seq[feed_of(0)], 0, CHAIN_STRIKES) == CHAIN_STRIKES, $sformatf(
+            "dropped %0d: %0d of %0d strikes refreshed with the next token's stamp",
+            named_cmd, dispatched_with(feed_seq[feed_of(0)], 0, CHAIN_STRIKES), CHAIN_STRIKES));
+      check_final($sformatf("dropped %0d", named_cmd));
+    end
+  endtask
+
+  // One strike goes out three times within a lane latency, its block is removed
+  // and added behind them, and a fourth mid follows
+  task automatic case_readd(inout int tag);
+    int killed_before;
+    reset_dut();
+    for (int k = 0; k < 2; k++) host_write(0, k[0], base_ln - ONE, base_ln + ONE, 1'b1, 1'b1);
+    push_cmd(SCMD_ADD_BLOCK, 0, 0, 'b1, 1'b1, '0, tag++);
+    flush_cmds(0);
+    mid(0, base_ln);
+    quiesce();
+    killed_before = killed_count;
+    for (int later = 0; later <= 8; later++) begin
+      for (int with_mid = 0; with_mid < 2; with_mid++) begin
+        seq_t first;
+        ln_t  last_ln;
+        first = feed_seq[feed_of(0)] + 1;
+        push_cmd(SCMD_REMOVE_BLOCK, 0, 0, '0, 1'b0, first + 3 + seq_t'(later), tag++);
+        push_cmd(SCMD_ADD_BLOCK, 0, 0, 'b1, 1'b0, first + 4 + seq_t'(later), tag++);
+        mid(0, base_ln + ONE / 5);
+        mid(0, base_ln - ONE / 6);
+        mid(0, base_ln + ONE / 7);
+        for (int i = 0; i < later; i++) send_token(2 % NUM_BOOKS, 1'b0, 1'b0, '0, stale_vec(), 0,
+                                                   0, feed_of(0));
+        send_token(0, 1'b0, 1'b0, '0, stale_vec());
+        last_ln = base_ln - ONE / (8 + later);
+        if (with_mid != 0) begin
+          mid(0, last_ln);
+        end else begin
+          send_token(0, 1'b0, 1'b0, '0, stale_vec());
+          mid(0, last_ln);
+        end
+        quiesce();
+        check(d_ln[0] == last_ln && d_stamp[0] == feed_seq[feed_of(0)], $sformatf(
+              "readd %0d %0d: strike 0 last computed at ln S %0d stamp %0d", later, with_mid,
+              d_ln[0], d_stamp[0]));
+        check_final($sformatf("readd %0d %0d", later, with_mid));
+      end
+    end
+    check(killed_count > killed_before, "readd: no result was dropped in the lanes");
+  endtask
+
   initial begin
     mask_t full_mask;
     int    tag;
@@ -690,7 +1022,8 @@ module tb_sched;
     for (int s = 0; s < NUM_STRIKES; s++) begin
       m_valid[s] = 0;
       lane_alive[s] = 0;
-      lane_addcnt[s] = 0;
+      last_evt_cyc[s] = -1;
+      last_disp_cyc[s] = -1;
       d_seen[s] = 0;
       rail_now[s] = RAIL_NONE;
       add_stamp[s] = 0;
@@ -1007,6 +1340,14 @@ module tb_sched;
       quiesce();
       check_final($sformatf("random round %0d", round));
     end
+
+    // REVIEW CASES
+    consumer_ready = 100;
+    case_skip_jump(tag);
+    case_overtaken(tag);
+    case_gap(tag);
+    case_dropped(tag);
+    case_readd(tag);
 
     $display("%0d dispatches, %0d strike events, %0d commands applied (%0d refused)", disp_count,
              evt_count, expect_done, expect_rej);

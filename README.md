@@ -99,6 +99,7 @@ from the Python reference model.
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
 | RTL line and branch coverage of the top-level cases | 90% | lines 99.0% (481 of 486), branches 97.0% (673 of 694) | make coverage |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 612.8 ps (order table), 639.0 ps (mid and log), 775.8 ps (best), 927.3 ps (ingress with its issue register), 1,317.7 ps (cfg) | make synth SYN_TOP=<unit> |
 
 ## Formal proofs
 
@@ -127,4 +128,4 @@ bound into the units, so the same properties also compile in Verilator.
 | No four-state or gate-level simulation | Verilator is two-state, so the testbench's X checks cannot fire. Icarus was not run on RTL or on a netlist. |
 | Mutants and place and route | `make mutants` and `make pnr` are not written. |
 | Full-size elaboration is outside CI | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
-| Full-size synthesis does not finish | `make synth` stops at the flow's memory check, because seven arrays above 4,096 bits sit outside the RAM wrapper, so there is no timing figure yet. See `syn/README.rst`. |
+| Full-size synthesis has no figures yet | `make synth` now passes the flow's memory check, but Yosys spends about 27 minutes in its coarse passes (11 of them in `check` on the per-strike state of `qlb_sched_strike` and `qlb_sched_scan`) and ABC maps one module at a time, so the last run had not finished. Ingress, order table, best, mid and log and cfg meet 450 MHz alone at full size with at least 612 ps of slack. The ladder, scheduler and delta engine have no timing figure. See `syn/README.rst`. |
