@@ -64,7 +64,7 @@ fix.
      - high
      - Scrubber adds go to a rebuild RAM of their own and a fold pass adds it
        into the level RAM. Level beats carry two records.
-     - not covered: slides are not built
+     - slide_capacity, slide_guard, slide_mixes
    * - Two 256-strike chains starting together, or a chain of 136 even and 120
        odd strikes, end after 170 cycles.
      - medium
@@ -82,7 +82,7 @@ fix.
        cycle during a slide.
      - medium
      - One leaf RAM per side in each copy.
-     - random_books (both sides at full rate), slides not built
+     - random_books (both sides at full rate), slide_both_sides
    * - With random order IDs one hash overflows the 32-entry CAM at about
        14,000 live orders.
      - high
@@ -94,11 +94,151 @@ fix.
      - high
      - A clear-book or removal ends the book's slide and drops its rebuild
        state, and each queued add carries the book epoch.
-     - not covered: slides are not built
+     - slide_clear_remove, order-table unit test (clear during a build)
    * - A strike removed and re-added in the same slot whose first result equals
        the old last delta emitted nothing, and an in-flight result of the old
        strike could be emitted for the new one.
      - medium
-     - A per-strike flag forces the first result out after an add, and a
-       per-strike add count drops stale results.
+     - The first dispatch after an add is forced out, and an add or removal
+       drops every result of its strikes still in the lanes.
      - dr13_remove_readd
+
+Second review of the plan
+-------------------------
+
+A second reading of the plan against the requirements gave the cases below.
+Each was turned into a directed top-level case and run on the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 36 16
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Book 0 empties its best bid 100 and the next slot, two cycles later,
+       empties book 1's best bid 500. If one search per side were shared by all
+       books, the newer search would cancel the older and book 0 would keep 100.
+     - high
+     - No change was needed. Every occupancy update starts its own pipelined
+       search per side, none is cancelled, and results land three cycles later
+       in update order.
+     - review_best_cancel, best unit test
+   * - A block's windows span 9,000 to 10,500 ticks with every rail low at a mid
+       of 8,800. The ask side empties and the book comes back at 10,800. A test
+       on the union and the non-rail flags alone skips the block, so all 16
+       deltas stay at 0.
+     - high
+     - Already in the design. Each block also keeps the OR of its low rails and
+       of its high rails, and is a candidate above its union with a low rail or
+       below it with a high rail.
+     - review_block_skip, sched unit test
+   * - A gap on feed 0 makes books 0 and 1 stale, but the slot token names book
+       0 only, so book 1's refresh runs on and its bank swap is applied.
+     - high
+     - Every slot token carries the stale flags of all books (already so). A
+       dispatch could still leave in the cycle its stale-marking token was
+       applied, so books that a token makes stale or leaves without a mid are
+       now held from that cycle.
+     - review_gap_stale, sched and ingress unit tests
+   * - The window slides up by 2,048 and the next event adds a bid at 4,100 in
+       the entering range. The level is quiet until its fold, so the block
+       reports the old best bid, uncrossed, and keeps emitting deltas.
+     - high
+     - The side that the window moves past is built only if it holds an order
+       beyond that edge when the slide is accepted. Otherwise its entering
+       levels are live at once. A side being built reports empty with its window
+       flag until it is exact, so the book has no mid.
+     - slide_review_cross
+   * - A strike is dispatched at a mid below its window and again at a mid
+       inside it. The older result sets the rail low while the newer is in
+       flight, a third mid below the window finds the strike clean, and the
+       newer 0.3 stands.
+     - high
+     - A result sets the rail only if no younger dispatch of its strike is in
+       its lane (a 13-cycle history), which replaces the per-strike flight
+       counts.
+     - review_rail_overwrite, dr4_rail_in_flight, sched unit test
+   * - An immediate bank swap rides on a late duplicate (sequence 95 after 100)
+       and its refresh is stamped 95.
+     - high
+     - Already in the design for commands, which are applied only by accepted
+       events. A token of a dropped event now also updates no mid and no stamp,
+       and an assertion checks that it names no book.
+     - review_old_stamp, sched unit test
+
+Review of the landed RTL and the slide design
+---------------------------------------------
+
+A reading of the landed RTL, and the design of the window slides, gave these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 36 16
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The event inputs reached the 64-bit sequence compare and the slot
+       register through an empty skid buffer, so the integrator had to drive the
+       port from flops.
+     - medium
+     - Beats land in an issue register or the FIFO, o_ev_tready comes from a
+       flop, and the apply logic feeds the order table's input register, so the
+       first delta stays within 40 cycles.
+     - ingress unit test (input probe), deltas
+   * - Strike state was held three times over in flops (73,765 flop bits in
+       qlb_sched and 33,133 in qlb_delta), which needed a frontend unroll limit
+       of 65,536.
+     - medium
+     - One chain bit and a two-bit rail state per strike in qlb_sched only,
+       written through decoded per-block enables. The lanes keep only the last-
+       delta RAM. The counts fell to 37,158 and 8,573 flop bits.
+     - review_triple_dispatch, dr13_remove_readd, restarts, sched and delta unit
+       tests
+   * - No top-level case filled the order table, so the RTL had never run with a
+       full table.
+     - medium
+     - Two cases fill one book, one with random IDs past the first refusal and
+       one with sequential IDs to 65,568 live orders, then clear and refill it.
+     - full_random, full_sequential
+   * - A slide is reported by the ladder four cycles after ingress reports a
+       command. A command in the next slot was reported first, so BCMD_DONE held
+       the older slide.
+     - medium
+     - The register block delays the ingress reports by that lag and asserts
+       that the two sources never meet.
+     - ingress unit test (slot order)
+   * - A waiting slide's book is cleared and slid again while another build
+       runs, and a queue sized one per book overflows.
+     - medium
+     - One waiting slide per book, dropped in the cycle the book's epoch
+       advances. The ladder sends the next request only after the previous slide
+       has ended, so a second walk never adds into a rebuild RAM that is still
+       folding.
+     - slide_queued, order-table unit test
+   * - A dense book stalls the walk behind 65,568 rebuild adds for about 82,000
+       cycles. Another book cleared in every slot meanwhile brings its 15-bit
+       epoch round, and a retired entry comes back to life.
+     - high
+     - The retire walk keeps its own index, separate from the slide scan, so
+       every set is visited within 16,384 slots.
+     - a_walk_behind and a_epoch_retired in the order-table unit test
+   * - A side with no update in a slide's slot keeps its best as an offset from
+       the old base, so its beats report a price off by the shift.
+     - high
+     - Both sides' offsets move by the shift when the slide commits.
+     - best unit test, slide_up_down
+   * - Fold and summary updates arrive in the same cycle as an event update of
+       the other side, but one search pipeline takes one update a cycle.
+     - high
+     - One search pipeline and leaf copy per side.
+     - best unit test, best proof (bid and ask)
+   * - An entering level passed by the folds while empty and later given an
+       order reports a record with no snapshot.
+     - low
+     - Such a level is live from the pass on, which the interface note now
+       states.
+     - slide_mixes
