@@ -1,6 +1,6 @@
 # Ladder: the level record of a symbolic level equals the sum of the ladder
 # operations on it since the last clear. Assumes the operation stream of
-# qlb_order_table (see README). Bounded, depth 12.
+# qlb_order_table and no window slides (see README). Bounded, depth 12.
 [tasks]
 prove
 cover

@@ -13,6 +13,8 @@ module qlb_fv_level
     input logic       i_rst_n,
     input slot_meta_t i_meta,
     input lop_t       i_lop,
+    input rb_add_t    i_rb_add,
+    input walk_done_t i_walk_done,
     input lvl_upd_t   i_upd
 );
 
@@ -127,8 +129,9 @@ module qlb_fv_level
 
   // ENVIRONMENT
   // The order table sends ops in the two cycles of a slot, both of a slot on
-  // one side, and its orders keep every level at a non-negative count whose
-  // quantity is zero exactly when the count is.
+  // one side and the second only as the add of a price-moving modify, and its
+  // orders keep every level at a non-negative count whose quantity is zero
+  // exactly when the count is.
   logic  slot_r;
   logic  slot_op_r;
   side_e slot_side_r;
@@ -137,7 +140,10 @@ module qlb_fv_level
   logic  env_op_side;
   logic  env_level;
   logic  env_count_step;
+  logic  env_second_add;
   logic  env_base;
+  logic  env_no_slide;
+  logic  env_no_rebuild;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,7 +165,13 @@ module qlb_fv_level
   assign env_level = !hit || (!count_nxt[COUNT_W-1] && !qty_nxt[QSUM_W-1]
       && ((count_nxt == '0) == (qty_nxt == '0)));
   assign env_count_step = !i_lop.valid || (i_lop.count_delta != -2'sd2);
+  assign env_second_add = !(i_lop.valid && !i_meta.valid) || (i_lop.count_delta == 2'sd1);
   assign env_base = !(i_meta.valid && i_meta.bcmd.valid) || (i_meta.bcmd.base[LEAF_W-1:0] == '0);
+
+  // No window slides, so the ladder issues no folds or summary reads. A fold
+  // writes levels rebuilt from the order table's walk, which is not modelled.
+  assign env_no_slide = !(i_meta.valid && i_meta.bcmd.valid && (i_meta.bcmd.kind == BCMD_SLIDE));
+  assign env_no_rebuild = !i_rb_add.valid && !i_walk_done.valid;
 
   // ASSERTIONS
   // Left unguarded because Yosys reads with SYNTHESIS defined, and a checker
@@ -183,8 +195,14 @@ module qlb_fv_level
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_level);
   m_count_step :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_count_step);
+  m_second_add :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_second_add);
   m_base :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_base);
+  m_no_slide :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_no_slide);
+  m_no_rebuild :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_no_rebuild);
 
   a_level_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_match);
@@ -196,9 +214,11 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind qlb_ladder qlb_fv_level u_fv_level (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_meta (i_meta),
-    .i_lop  (i_lop),
-    .i_upd  (o_upd)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_meta     (i_meta),
+    .i_lop      (i_lop),
+    .i_rb_add   (i_rb_add),
+    .i_walk_done(i_walk_done),
+    .i_upd      (o_upd)
 );
