@@ -18,7 +18,7 @@ COV_SOURCES   := $(wildcard $(COV_ROOT)/dv/tb/*.sv) $(COV_ROOT)/dv/tb/qlb_tb.f \
 
 # Same build as tb-build, with line and branch points and toggle left off.
 COV_FLAGS     := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-                 --timescale 1ns/1ps --top-module qlb_tb --build-jobs $(COV_JOBS) \
+                 --timescale 1ns/1ps --top-module qlb_tb --output-split-cfuncs 3000 --build-jobs $(COV_JOBS) \
                  --coverage-line -Mdir $(COV_BUILD)/obj -o Vqlb_tb
 
 # report.py adds +verilator+coverage+file+ so that each case writes its own data file.

@@ -18,7 +18,7 @@ TB_RTL        := $(wildcard $(TB_ROOT)/rtl/*/*.sv) $(TB_ROOT)/rtl/qlb.f
 TB_RUN_ARGS   := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 
 TB_FLAGS      := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-                 --timescale 1ns/1ps --top-module qlb_tb --build-jobs $(TB_JOBS) \
+                 --timescale 1ns/1ps --top-module qlb_tb --output-split-cfuncs 3000 --build-jobs $(TB_JOBS) \
                  -Mdir $(TB_BUILD)/obj -o Vqlb_tb
 
 .PHONY: tb-build tb-test tb-case

@@ -10,8 +10,8 @@ flow is ASAP7 with one clock at 450 MHz.
 
 ```
  event AXIS ──► qlb_ingress ──► qlb_order_table ──► qlb_ladder ──► qlb_best ──► level AXIS
-                   ▲                                                  │
-                   │ book commands                                    │ slot tokens
+                   ▲               ▲  slide walk  │  rebuild, folds   │
+                   │ book commands └──────────────┘                   │ slot tokens
  AXI4-Lite ──► qlb_cfg                                                ▼
                    │  sched commands ─────────────────► qlb_sched ◄── qlb_mid_log
                    └── parameters ──────► qlb_delta ◄──────┘
@@ -22,7 +22,7 @@ flow is ASAP7 with one clock at 450 MHz.
 
 - Normalized order events on a 128-bit AXI4-Stream port, one event a beat
   (add, modify, delete, execute, clear-book) with feed sequence, instrument and
-  side in TUSER, from four feeds.
+  side in TUSER, from four feeds. Every input of the port ends at a flop.
 - Per-feed sequence check with gap, old and duplicate detection, and a
   16-entry (feed, instrument) subscription filter.
 - Order table of two 8,192-set halves of 4 ways, each hashed by its own XOR
@@ -32,6 +32,12 @@ flow is ASAP7 with one clock at 450 MHz.
 - Circular ladder per side (price mod 4,096) with a one-operation-a-cycle
   read-modify-write pipeline, same-level forwarding and two-level occupancy
   bitmaps.
+- Window slides at a named feed sequence while trading. The leaving range is
+  emptied at once, and the entering range is built in the background by a walk
+  of the order table into a rebuild RAM per side, then folded into the ladder
+  from the market outward with a snapshot record per level. A side that could
+  hide a better price reports empty with a window flag until it is exact, and a
+  guard leaves a slot empty when a fold finds no free ladder cycle.
 - Best tracker with a rotated two-level search, empty, one-sided, locked and
   crossed flags, and level beats of two records on a 256-bit AXI4-Stream port.
 - Mid in half ticks and ln S from a leading-zero count and a 1,024-segment
@@ -55,7 +61,7 @@ The ports, formats, arithmetic and registers are specified in
 | --- | --- |
 | rtl/ | RTL, with the file list `rtl/qlb.f` |
 | dv/model/ | transaction-level Python reference model and case generator |
-| dv/tests/cases/ | stimulus and expected files written by the model |
+| dv/tests/cases/ | stimulus and expected files, written by the model at build time (`make cases`) and not kept in git |
 | dv/tb/ | directed top-level testbench |
 | dv/unit/ | unit testbenches of the hardest units |
 | formal/ | SymbiYosys proofs at the small size |
@@ -75,7 +81,7 @@ The test command is `make ci`, which runs `make lint`, `make elab`,
 | make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors) |
 | make elab-full | the same on the full-size build, by hand (over 25 minutes) |
 | make coverage | line and branch coverage of the RTL over every top-level case |
-| make cases | regenerates the cases from the model |
+| make cases | writes the cases from the model (run first by `make test` and `make coverage`) |
 | make capacity | order-table capacity measured by the model |
 | make accuracy | fixed-point delta against SciPy's norm.cdf over random draws, in the model |
 | make formal | SymbiYosys proofs (outside CI) |
@@ -109,23 +115,26 @@ bound into the units, so the same properties also compile in Verilator.
 
 | Proof | Unit | Kind | Result |
 | --- | --- | --- | --- |
-| level aggregate equals the sum of its operations | qlb_ladder | bounded, depth 12 | pass |
-| best search returns the true best | qlb_best_search | k-induction | pass |
-| each accepted event leaves ingress exactly once | qlb_ingress | bounded, depth 14 | pass |
-| each slot commits in the order table exactly once | qlb_order_table | k-induction | pass |
+| level aggregate equals the sum of its operations, slides left out | qlb_ladder | bounded, depth 12 | pass, cover reached |
+| best search returns the true best, bid and ask | qlb_best_search | k-induction | pass |
+| each accepted event leaves ingress exactly once | qlb_ingress | bounded, depth 14 | pass, cover reached |
+| each slot commits in the order table exactly once, slide requests idle | qlb_order_table | k-induction | pass |
 | no delta beat mixes bank generations | qlb_delta | pdr | pass |
-| each strike's emitted stamp strictly increases | qlb_delta | bounded, depth 24 | pass, cover undecided |
-| every dirty strike is dispatched within 8 cycles | qlb_sched | bounded, depth 18 | pass |
+| each strike's emitted stamp strictly increases | qlb_delta | bounded, depth 24 | pass, cover reached |
+| every dirty strike is dispatched within 8 cycles | qlb_sched | bounded, depth 18 | pass, cover reached |
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Window slides are not built | A slide command is refused with status SLIDE_ARG. The rebuild RAM, the scrubber's slide walk, the fold pass, quiet entering levels and the window flags are missing, so the review findings on slides (DR7, DR12 and the slide half of DR10) have no test. |
-| make formal fails | The cover task of the stamp proof was undecided after about 6 minutes, and an undecided task is a failure. The proofs themselves pass. |
-| The first-delta figure has no margin | It is exactly 40 cycles. The event port feeds the sequence compare without a port register, so the event inputs must be driven from flops. A port register would add one cycle. |
-| Formal harnesses are cut down | The level proof starts from ladder operations, not events, and the bank proof does not follow the parameter values. See `formal/README.rst`. |
+| The first-delta figure has no margin | It is exactly 40 cycles. The event inputs now end at flops at no latency cost, because the apply logic of ingress feeds the order table's input register. One cycle of margin needs the order table to start its RAM read from the ingress issue register. |
+| The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
+| A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
+| Slide logic is not timed | The slide decision and the fold pick of qlb_ladder were not synthesized alone, and both are deeper than one stage at 450 MHz should be. `qlb_ladder.sv` is also over the 600-line split guideline. |
+| Formal harnesses are cut down | The level proof assumes no slide commands and no rebuild adds, and the order-table commit proof holds slide requests idle, because neither harness models the walk. The bank proof does not follow the parameter values. See `formal/README.rst`. |
+| Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
+| The order-table unit test does not check the cyclic order of the slide scan | It checks one pass point per location, every set before the CAM, and the exact set of rebuild adds. |
+| CI takes longer than ten minutes | Verilator's C++ for the scheduler's per-strike state is one very large function, and the full-table and slide-capacity cases run over 300,000 cycles each, twice (test and coverage). |
 | No four-state or gate-level simulation | Verilator is two-state, so the testbench's X checks cannot fire. Icarus was not run on RTL or on a netlist. |
 | Mutants and place and route | `make mutants` and `make pnr` are not written. |
 | Full-size elaboration is outside CI | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
-| Full-size synthesis has no figures yet | `make synth` now passes the flow's memory check, but Yosys spends about 27 minutes in its coarse passes (11 of them in `check` on the per-strike state of `qlb_sched_strike` and `qlb_sched_scan`) and ABC maps one module at a time, so the last run had not finished. Ingress, order table, best, mid and log and cfg meet 450 MHz alone at full size with at least 612 ps of slack. The ladder, scheduler and delta engine have no timing figure. See `syn/README.rst`. |
