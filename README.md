@@ -105,7 +105,11 @@ from the Python reference model.
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
 | RTL line and branch coverage of the top-level cases | 90% | lines 99.0% (481 of 486), branches 97.0% (673 of 694) | make coverage |
-| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 612.8 ps (order table), 639.0 ps (mid and log), 775.8 ps (best), 927.3 ps (ingress with its issue register), 1,317.7 ps (cfg) | make synth SYN_TOP=<unit> |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 612.8 ps (order table), 639.0 ps (mid and log), 775.8 ps (best), 927.3 ps (ingress with its issue register), 1,317.7 ps (cfg), 652.1 ps (ladder fold engine), -972.7 ps (ladder) | make synth SYN_TOP=<unit> |
+| per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765), qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
+| window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
+| slide walk of a full table | | 65,578 cycles for 65,568 adds | make unit-order_table |
+| slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots for 171 folds | make test (slide_guard) |
 
 ## Formal proofs
 
@@ -130,7 +134,8 @@ bound into the units, so the same properties also compile in Verilator.
 | The first-delta figure has no margin | It is exactly 40 cycles. The event inputs now end at flops at no latency cost, because the apply logic of ingress feeds the order table's input register. One cycle of margin needs the order table to start its RAM read from the ingress issue register. |
 | The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
 | A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
-| Slide logic is not timed | The slide decision and the fold pick of qlb_ladder were not synthesized alone, and both are deeper than one stage at 450 MHz should be. `qlb_ladder.sv` is also over the 600-line split guideline. |
+| qlb_ladder misses 450 MHz | Alone at full size its worst setup slack is -972.7 ps (6,341 failing endpoints, `make synth SYN_TOP=qlb_ladder`). The worst paths run from the slot command decode (a slide end on a clear or removal) through the rebuild-add gate into the rebuild RAM's read address and read registers. The fix (take the drop out of the read controls and register the command decode at the ladder input) was not yet made. `qlb_ladder.sv` is also over the 600-line split guideline. |
+| Full-size synthesis has no figures yet | `make synth` passes the flow's memory check and, with the new strike state, reaches ABC mapping after about 20 minutes instead of 51, but ABC maps one module at a time and the run had not finished when these figures were written. qlb_sched_scan alone ran over 40 minutes in ABC. The scheduler and delta engine have no timing figure. See `syn/README.rst`. |
 | Formal harnesses are cut down | The level proof assumes no slide commands and no rebuild adds, and the order-table commit proof holds slide requests idle, because neither harness models the walk. The bank proof does not follow the parameter values. See `formal/README.rst`. |
 | Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | The order-table unit test does not check the cyclic order of the slide scan | It checks one pass point per location, every set before the CAM, and the exact set of rebuild adds. |
