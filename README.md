@@ -95,7 +95,7 @@ from the Python reference model.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| event beat to first delta | at most 40 cycles | 40 cycles | make test (deltas, restarts, unbalanced_chain) |
+| event beat to first delta, event inputs registered | at most 40 cycles | 40 cycles | make test (deltas, restarts, unbalanced_chain) |
 | event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 167 cycles | make test (deltas, restarts) |
 | chain of 136 even and 120 odd strikes | about 173, from 37 + max(E, O) in the interface note | 175 cycles | make test (unbalanced_chain) |
 | chain of 200 even and 56 odd strikes | about 237, from 37 + max(E, O) in the interface note | 239 cycles | make test (unbalanced_chain) |
@@ -104,7 +104,7 @@ from the Python reference model.
 | maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
-| RTL line and branch coverage of the top-level cases | 90% | lines 99.0% (481 of 486), branches 97.0% (673 of 694) | make coverage |
+| RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (656 of 667), branches 96.1% (998 of 1,038) | make coverage |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 612.8 ps (order table), 639.0 ps (mid and log), 775.8 ps (best), 927.3 ps (ingress with its issue register), 1,317.7 ps (cfg), 652.1 ps (ladder fold engine), -972.7 ps (ladder) | make synth SYN_TOP=<unit> |
 | per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765), qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
