@@ -18,41 +18,41 @@ Lines are executed in order. Event lines are sent through the feed-handler
 model, host lines through the AXI4-Lite host model, and the two never overlap:
 a host line waits until every earlier event beat has been accepted.
 
-==============================================  =========================================
-Line                                            Action
-==============================================  =========================================
+===============================================  =========================================
+Line                                             Action
+===============================================  =========================================
 ``E gap feed type side instr seq id price qty``  send one event beat ``gap`` idle cycles
-                                                after the previous one (0 is back to back).
-                                                instr and id are hex.
-``W addr data resp``                            AXI4-Lite write (addr, data hex). resp is
-                                                0 for OKAY or 2 for SLVERR and is checked.
-``R addr data mask``                            AXI4-Lite read (hex). ``rdata & mask`` must
-                                                equal ``data``.
-``I n``                                         n idle cycles on the event port
-``Q``                                           wait until both outputs have been idle
-                                                for 400 cycles
-``B lvl dlt``                                   consumer ready probability in percent for
-                                                the level and delta ports from now on
-``Z n``                                         assert reset for n cycles now, in the
-                                                middle of any traffic, then wait for
-                                                ``o_ev_tready``
-``S rate``                                      check from now on that ``o_ev_tready``
-                                                never falls (rate 1) or stop checking (0)
-``L seq first last``                            the first delta with stamp seq must leave
-                                                within ``first`` cycles and the last delta
-                                                of that stamp within ``last`` cycles of the
-                                                event beat with that sequence being accepted
-``T feed seq limit``                            the slide applied in the slot of the event
-                                                with that feed and sequence must send its
-                                                completion record within ``limit`` cycles
-                                                of that event beat being accepted
-``U feed seq limit``                            wait until that slide's completion record
-                                                has been received, and fail after
-                                                ``limit`` cycles
-``G addr max name``                             AXI4-Lite read (addr hex) printed as figure
-                                                ``name``, which must not exceed ``max``
-``P text``                                      print text in the log
-==============================================  =========================================
+                                                 after the previous one (0 is back to back).
+                                                 instr and id are hex.
+``W addr data resp``                             AXI4-Lite write (addr, data hex). resp is
+                                                 0 for OKAY or 2 for SLVERR and is checked.
+``R addr data mask``                             AXI4-Lite read (hex). ``rdata & mask`` must
+                                                 equal ``data``.
+``I n``                                          n idle cycles on the event port
+``Q``                                            wait until both outputs have been idle
+                                                 for 400 cycles
+``B lvl dlt``                                    consumer ready probability in percent for
+                                                 the level and delta ports from now on
+``Z n``                                          assert reset for n cycles now, in the
+                                                 middle of any traffic, then wait for
+                                                 ``o_ev_tready``
+``S rate``                                       check from now on that ``o_ev_tready``
+                                                 never falls (rate 1) or stop checking (0)
+``L seq first last``                             the first delta with stamp seq must leave
+                                                 within ``first`` cycles and the last delta
+                                                 of that stamp within ``last`` cycles of the
+                                                 event beat with that sequence being accepted
+``T feed seq limit``                             the slide applied in the slot of the event
+                                                 with that feed and sequence must send its
+                                                 completion record within ``limit`` cycles
+                                                 of that event beat being accepted
+``U feed seq limit``                             wait until that slide's completion record
+                                                 has been received, and fail after
+                                                 ``limit`` cycles
+``G addr max name``                              AXI4-Lite read (addr hex) printed as figure
+                                                 ``name``, which must not exceed ``max``
+``P text``                                       print text in the log
+===============================================  =========================================
 
 Expected level file (``CASE.lvl``)
 ----------------------------------
