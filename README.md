@@ -135,7 +135,7 @@ bound into the units, so the same properties also compile in Verilator.
 | The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
 | A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
 | qlb_ladder misses 450 MHz | Alone at full size its worst setup slack is -972.7 ps (6,341 failing endpoints, `make synth SYN_TOP=qlb_ladder`). The worst paths run from the slot command decode (a slide end on a clear or removal) through the rebuild-add gate into the rebuild RAM's read address and read registers. The fix (take the drop out of the read controls and register the command decode at the ladder input) was not yet made. `qlb_ladder.sv` is also over the 600-line split guideline. |
-| Full-size synthesis has no figures yet | `make synth` passes the flow's memory check and, with the new strike state, reaches ABC mapping after about 20 minutes instead of 51, but ABC maps one module at a time and the run had not finished when these figures were written. qlb_sched_scan alone ran over 40 minutes in ABC. The scheduler and delta engine have no timing figure. See `syn/README.rst`. |
+| Full-size synthesis has no figures yet | `make synth` passes the flow's memory check and, with the new strike state, reaches ABC mapping after about 20 minutes instead of 51, but ABC maps one module at a time. A run on the final RTL was stopped after 62 minutes with ABC through 38 modules, before the order table's walk, the RAM tiles and the scheduler, and qlb_sched_scan alone has run over 40 minutes in ABC. The scheduler and delta engine have no timing figure. See `syn/README.rst`. |
 | Formal harnesses are cut down | The level proof assumes no slide commands and no rebuild adds, and the order-table commit proof holds slide requests idle, because neither harness models the walk. The bank proof does not follow the parameter values. See `formal/README.rst`. |
 | Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | The order-table unit test does not check the cyclic order of the slide scan | It checks one pass point per location, every set before the CAM, and the exact set of rebuild adds. |
