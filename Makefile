@@ -13,17 +13,34 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-# The top-level run goes last so that its closing line ends the output
+# The coverage build is the testbench with line and branch counters added, so
+# CI takes its run of every case as the test run and builds the testbench only
+# once. The goals are listed longest chain first. The top-level result goes
+# last so that its closing line ends the output, and it is printed even when
+# an earlier step failed.
 ci:
-	$(MAKE) lint elab unit tb-build cov-build cases
-	$(MAKE) coverage
-	$(MAKE) tb-test
+	status=0; \
+	$(MAKE) -k coverage unit-order_table unit lint elab || status=1; \
+	$(MAKE) --no-print-directory cov-test || status=1; \
+	exit $$status
 
 # LINT
-lint:
+LINTS := verilator verilator-small slang slang-small
+
+.PHONY: $(addprefix lint-,$(LINTS))
+
+lint: $(addprefix lint-,$(LINTS))
+
+lint-verilator:
 	$(VERILATOR) --lint-only --quiet -Wall $(VLT) -F $(RTL_F) --top-module qlb_top
+
+lint-verilator-small:
 	$(VERILATOR) --lint-only --quiet -Wall -DQLB_SMALL $(VLT) -F $(RTL_F) --top-module qlb_top
+
+lint-slang:
 	$(SLANG) -Wextra -Werror -F $(RTL_F) --top qlb_top
+
+lint-slang-small:
 	$(SLANG) -Wextra -Werror -DQLB_SMALL -F $(RTL_F) --top qlb_top
 
 # ELABORATION

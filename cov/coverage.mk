@@ -7,8 +7,8 @@ COV_CASES     ?= $(COV_ROOT)/dv/tests/cases
 COV_KNOWN     ?= $(COV_ROOT)/dv/tests/known_issues.txt
 COV_EXCLUDE   ?= $(COV_ROOT)/dv/cov/exclusions.txt
 COV_TARGET    ?= 90
-COV_SEED      ?= 1
-COV_JOBS      ?= 4
+COV_SEED      ?= $(TB_SEED)
+COV_JOBS      ?= $(shell nproc)
 COV_VERILATOR ?= $(or $(VERILATOR),verilator)
 COV_PYTHON    ?= $(or $(PYTHON),python3)
 
@@ -17,14 +17,12 @@ COV_SOURCES   := $(wildcard $(COV_ROOT)/dv/tb/*.sv) $(COV_ROOT)/dv/tb/qlb_tb.f \
                  $(COV_ROOT)/rtl/qlb.f
 
 # Same build as tb-build, with line and branch points and toggle left off.
-COV_FLAGS     := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-                 --timescale 1ns/1ps --top-module qlb_tb --output-split-cfuncs 3000 --build-jobs $(COV_JOBS) \
-                 --coverage-line -Mdir $(COV_BUILD)/obj -o Vqlb_tb
+COV_FLAGS     := $(TB_VFLAGS) --coverage-line -Mdir $(COV_BUILD)/obj -o Vqlb_tb
 
 # report.py adds +verilator+coverage+file+ so that each case writes its own data file.
 COV_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
 
-.PHONY: coverage cov-build
+.PHONY: coverage cov-build cov-test
 
 cov-build: $(COV_BIN)
 
@@ -38,3 +36,8 @@ coverage: $(COV_BIN) cases
 	$(COV_PYTHON) $(COV_ROOT)/dv/cov/report.py --binary $(COV_BIN) --cases $(COV_CASES) \
 	  --known $(COV_KNOWN) --exclude $(COV_EXCLUDE) --rtl $(COV_ROOT)/rtl \
 	  --build $(COV_BUILD) --jobs $(COV_JOBS) --target $(COV_TARGET) -- $(COV_RUN_ARGS)
+
+# The per-case results of the last coverage run, judged as tb-test judges its own
+cov-test:
+	$(COV_PYTHON) $(COV_ROOT)/dv/tb/run_cases.py --from-logs --binary $(COV_BIN) --cases $(COV_CASES) \
+	  --known $(COV_KNOWN) --logs $(COV_BUILD)/logs

@@ -159,3 +159,22 @@ Expected error file (``CASE.err``)
 ``D strike stamp error`` gives the model's absolute error of the fixed-point
 call delta against the double-precision delta. The testbench reports the
 maximum over the deltas it received.
+
+Test and coverage runs
+----------------------
+
+``make tb-test`` builds the testbench and runs every case on it. A case passes
+when its binary exits with code 0 and prints ``RESULT PASS`` with the case
+name. ``make coverage`` builds the same sources with the same Verilator flags
+and adds ``--coverage-line``, which adds line and branch counters to the
+generated code and leaves the design and the testbench as they are. Every
+assertion and every check of the expected files therefore runs in both builds.
+
+``make ci`` builds only the coverage testbench and runs each case once on it.
+The run keeps the exit code of each case beside its log in
+``build/cov/logs``, and ``make cov-test`` then judges those logs by the rule
+above and prints the same per-case lines, worst figures and closing
+``N passed, M failed`` line as ``make tb-test``. A case whose log or exit code
+is missing, or older than the binary or the stimulus file, fails. Both runs use
+as many jobs as the machine has cores, and ``make tb-test`` starts the cases
+with the longest stimulus first.

@@ -6,7 +6,7 @@ TB_BIN        := $(TB_BUILD)/obj/Vqlb_tb
 TB_CASES      ?= $(TB_ROOT)/dv/tests/cases
 TB_KNOWN      ?= $(TB_ROOT)/dv/tests/known_issues.txt
 TB_SEED       ?= 1
-TB_JOBS       ?= 4
+TB_JOBS       ?= $(shell nproc)
 TB_VERILATOR  ?= $(or $(VERILATOR),verilator)
 TB_PYTHON     ?= $(or $(PYTHON),python3)
 
@@ -17,9 +17,10 @@ TB_RTL        := $(wildcard $(TB_ROOT)/rtl/*/*.sv) $(TB_ROOT)/rtl/qlb.f
 # Every case starts from random register and memory contents on a fixed seed.
 TB_RUN_ARGS   := +verilator+rand+reset+2 +verilator+seed+$(TB_SEED)
 
-TB_FLAGS      := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-                 --timescale 1ns/1ps --top-module qlb_tb --output-split-cfuncs 3000 --build-jobs $(TB_JOBS) \
-                 -Mdir $(TB_BUILD)/obj -o Vqlb_tb
+# The coverage build takes these flags as they are, so both builds carry the same checks
+TB_VFLAGS     := --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+                 --timescale 1ns/1ps --top-module qlb_tb --output-split-cfuncs 3000 --build-jobs $(TB_JOBS)
+TB_FLAGS      := $(TB_VFLAGS) -Mdir $(TB_BUILD)/obj -o Vqlb_tb
 
 .PHONY: tb-build tb-test tb-case
 

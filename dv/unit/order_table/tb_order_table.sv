@@ -14,6 +14,7 @@ module tb_order_table;
   // Walk figure: every set index at one walk step a slot, then every entry at one add a cycle
   localparam int WALK_BUDGET = 2 * HALF_SETS + CAPACITY;
   localparam int GRACE = 3;  // samples after walk done in which an op may still be walked
+  localparam int CAM_GROUP = (CAM_DEPTH < 8) ? CAM_DEPTH : 8;  // CAM entries read by one step
   localparam int EPOCH_MOD = 1 << EPOCH_W;
   localparam longint PRICE0 = 20000;
 
@@ -406,6 +407,13 @@ module tb_order_table;
   // is passed once, at a point between its last op seen unwalked and its first
   // op seen walked, and after every set index for a CAM entry. An order's
   // rebuild add is its state at that point, which its own walked bits fix.
+  //
+  // The set indices are passed in cyclic order from a start, and the CAM groups
+  // in ascending order. The start is not seen, so the model keeps the arc of
+  // starts that agree with every op so far. A set seen walked before a set seen
+  // unwalked bounds the start to the arc after the unwalked set up to the
+  // nearest walked one. A build that runs to its end starts the next one at the
+  // same index, and after a reset or a build that a clear ended any start is taken.
   class build_c;
     slide_req_t req;
     longint     req_cycle;
@@ -418,6 +426,9 @@ module tb_order_table;
     bit         cam_seen;
     int         rb_seen         [rbkey_t];
     int         n_rb;
+    int         start_lo;
+    int         start_len;
+    int         cam_group_max;
   endclass
 
   slide_req_t slides_q    [        $];  // accepted by the table, not started
@@ -426,6 +437,10 @@ module tb_order_table;
   bit         tb_pending  [NUM_BOOKS];  // the ladder holds a slide of the book
   int         ck_epoch    [NUM_BOOKS];
   order_t     ck_orders   [    key_t];
+
+  // Starts of the next build, an arc of scan_len set indices from scan_lo
+  int         scan_lo;
+  int         scan_len;
 
   typedef struct {
     book_t  book;
@@ -461,6 +476,8 @@ module tb_order_table;
   int           n_cam_meet;
   int           n_rb_enter;
   int           n_rb_beyond;
+  int           n_order_checks;
+  int           n_order_fails;
   longint       walk_cycles_max;
   longint       full_walk_cycles;
   bit           full_walk_armed;
@@ -913,6 +930,8 @@ module tb_order_table;
             end
           end
           n_killed++;
+          scan_lo  = 0;
+          scan_len = HALF_SETS;
           if (walk_trace) begin
             $display("cycle %0d: build of book %0d ended by a clear", cycle, b);
           end
@@ -930,6 +949,57 @@ module tb_order_table;
         drop_ck_book(book_t'(b));
         ck_epoch[b] = (ck_epoch[b] + 1) % EPOCH_MOD;
       end
+    end
+  endfunction
+
+  // Keep the starts of the build that also lie in the arc of len indices from lo.
+  // Of two pieces the hull is kept, which only loses strength.
+  function automatic bit narrow_start(build_c b, int lo, int len);
+    int rel;
+    int hi;
+    int wrap_hi;
+    int keep_lo;
+    int keep_hi;
+    if (b.start_len == HALF_SETS) begin
+      b.start_lo  = lo % HALF_SETS;
+      b.start_len = len;
+      return 1'b1;
+    end
+    rel     = (lo - b.start_lo + HALF_SETS) % HALF_SETS;
+    hi      = rel + len - 1;
+    wrap_hi = hi - HALF_SETS;
+    if (rel < b.start_len) begin
+      keep_lo = (wrap_hi >= 0) ? 0 : rel;
+      keep_hi = (hi < b.start_len - 1) ? hi : b.start_len - 1;
+    end else if (wrap_hi >= 0) begin
+      keep_lo = 0;
+      keep_hi = (wrap_hi < b.start_len - 1) ? wrap_hi : b.start_len - 1;
+    end else begin
+      return 1'b0;
+    end
+    b.start_lo  = (b.start_lo + keep_lo) % HALF_SETS;
+    b.start_len = keep_hi - keep_lo + 1;
+    return 1'b1;
+  endfunction
+
+  // A set seen unwalked must come after every set seen walked in the scan
+  function automatic void check_set_order(expect_t e);
+    int next;
+    next = e.loc;
+    if (!(cur.loc_passed.next(next) && next < HALF_SETS)) begin
+      if (!(cur.loc_passed.first(next) && next < HALF_SETS)) begin
+        return;
+      end
+    end
+    n_order_checks++;
+    if (!narrow_start(cur, e.loc + 1, (next - e.loc + HALF_SETS) % HALF_SETS)) begin
+      n_order_fails++;
+      fail($sformatf(
+           "seq %0d set %0d not passed after set %0d was, out of cyclic order",
+           e.meta.seq,
+           e.loc,
+           next
+           ));
     end
   endfunction
 
@@ -971,6 +1041,9 @@ module tb_order_table;
       cur.loc_passed[e.loc] = 1'b1;
       if (cam) begin
         cur.cam_seen = 1'b1;
+        if ((e.loc - HALF_SETS) / CAM_GROUP > cur.cam_group_max) begin
+          cur.cam_group_max = (e.loc - HALF_SETS) / CAM_GROUP;
+        end
       end
       if (!cam && e.loc == probe_set) begin
         probe_set  = (probe_set + probe_jump) % HALF_SETS;
@@ -985,6 +1058,18 @@ module tb_order_table;
       end
       if (!cam && cur.cam_seen) begin
         fail($sformatf("seq %0d set %0d not passed after the CAM was", e.meta.seq, e.loc));
+      end
+      if (cam && (e.loc - HALF_SETS) / CAM_GROUP < cur.cam_group_max) begin
+        n_order_fails++;
+        fail($sformatf(
+             "seq %0d CAM entry %0d not passed after CAM group %0d was",
+             e.meta.seq,
+             e.loc - HALF_SETS,
+             cur.cam_group_max
+             ));
+      end
+      if (!cam) begin
+        check_set_order(e);
       end
       cur.loc_last0[e.loc] = cycle;
       if (e.loc == probe_set) begin
@@ -1123,6 +1208,8 @@ module tb_order_table;
       $display("cycle %0d: walk done of book %0d after %0d cycles, %0d adds", cycle, cur.req.book,
                took, cur.n_rb);
     end
+    scan_lo = cur.start_lo;
+    scan_len = cur.start_len;
     last_done_valid = 1'b1;
     last_done_book = cur.req.book;
     last_done_cycle = cycle;
@@ -1152,7 +1239,9 @@ module tb_order_table;
     end
     if (cur != null && cur.fell && cycle > cur.fell_cycle + 3) begin
       fail($sformatf("build of book %0d ended with no walk done and no clear", cur.req.book));
-      cur = null;
+      cur      = null;
+      scan_lo  = 0;
+      scan_len = HALF_SETS;
     end
 
     // A new build takes the oldest waiting slide. One whose clear is still
@@ -1175,12 +1264,15 @@ module tb_order_table;
              (slides_q.size() == 0) ? -1 : int'(slides_q[0].book)
              ));
       end else begin
-        cur           = new();
-        cur.req       = slides_q.pop_front();
-        cur.req_cycle = slides_cycle.pop_front();
-        cur.fell      = 1'b0;
-        cur.cam_seen  = 1'b0;
-        cur.n_rb      = 0;
+        cur               = new();
+        cur.req           = slides_q.pop_front();
+        cur.req_cycle     = slides_cycle.pop_front();
+        cur.fell          = 1'b0;
+        cur.cam_seen      = 1'b0;
+        cur.n_rb          = 0;
+        cur.start_lo      = scan_lo;
+        cur.start_len     = scan_len;
+        cur.cam_group_max = -1;
         n_builds++;
         if (walk_trace) begin
           $display("cycle %0d: build of book %0d starts", cycle, walk_book);
@@ -1316,6 +1408,8 @@ module tb_order_table;
       tb_pending[b] = 1'b0;
     end
     cur             = null;
+    scan_lo         = 0;
+    scan_len        = HALF_SETS;
     last_done_valid = 1'b0;
     probe_set       = 0;
     probe_jump      = 1;
@@ -1408,22 +1502,40 @@ module tb_order_table;
   // ---------------------------------------------------------------------------
   // SLIDE SEQUENCES
   // ---------------------------------------------------------------------------
-  // Load at one event every 2 cycles, probing the walk of the building book
+  // Load at one event every 2 cycles, probing the walk of the building book.
+  // One process makes the slots for every caller. Verilator inlines each call
+  // of a task, and the initial block grew to one C++ function of 80,000 lines.
+  int   traffic_slots;
+  int   traffic_probe;
+  event traffic_go;
+  event traffic_done;
+
   task automatic traffic(int slots, int probe_percent);
-    for (int i = 0; i < slots; i++) begin
-      if (cur != null && !cur.fell && $urandom_range(0, 99) < probe_percent) begin
-        send(probe_slot(cur.req.book), 2);
-      end else begin
-        send(random_slot(500, 0, 0), 2);
-      end
-    end
+    traffic_slots = slots;
+    traffic_probe = probe_percent;
+    ->traffic_go;
+    @(traffic_done);
   endtask
+
+  initial begin
+    forever begin
+      @(traffic_go);
+      for (int i = 0; i < traffic_slots; i++) begin
+        if (cur != null && !cur.fell && $urandom_range(0, 99) < traffic_probe) begin
+          send(probe_slot(cur.req.book), 2);
+        end else begin
+          send(random_slot(500, 0, 0), 2);
+        end
+      end
+      ->traffic_done;
+    end
+  end
 
   task automatic wait_build(book_t book, bit started);
     int waited;
     waited = 0;
     while ((cur == null || cur.req.book != book) == started && waited < 2 * WALK_BUDGET) begin
-      send(random_slot(500, 0, 0), 2);
+      traffic(1, 0);
       waited++;
     end
     if (waited >= 2 * WALK_BUDGET) begin
@@ -1652,9 +1764,22 @@ module tb_order_table;
   endtask
 
   initial begin
-    int seed;
+    int    seed;
+    string part;
+    bit    events;
+    bit    slides;
+    bit    full_walk;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
+    end
+    if (!$value$plusargs("part=%s", part)) begin
+      part = "all";
+    end
+    events    = (part == "all" || part == "events");
+    slides    = (part == "all" || part == "slides");
+    full_walk = (part == "all" || part == "full_walk");
+    if (!(events || slides || full_walk)) begin
+      $fatal(1, "unknown part %s, expected all, events, slides or full_walk", part);
     end
     void'($urandom(seed));
     void'($value$plusargs("trace_lo=%d", trace_lo));
@@ -1677,25 +1802,33 @@ module tb_order_table;
     last_key = {book_t'(0), group_id[0][0]};
     $display("kernel of the folds: %0d IDs", kernel.size());
 
+    $display("part %s", part);
     reset_and_sweep();
-    directed();
-    for (int i = 0; i < RANDOM_SLOTS; i++) begin
-      if (i == RANDOM_SLOTS / 4) begin
-        mid_reset();
+    if (events) begin
+      directed();
+      for (int i = 0; i < RANDOM_SLOTS; i++) begin
+        if (i == RANDOM_SLOTS / 4) begin
+          mid_reset();
+        end
+        if (i < RANDOM_SLOTS / 2) begin
+          send(random_slot(400, 10, 3), random_gap());
+        end else begin
+          send(random_slot(600, 1, 3), random_gap());
+        end
       end
-      if (i < RANDOM_SLOTS / 2) begin
-        send(random_slot(400, 10, 3), random_gap());
-      end else begin
-        send(random_slot(600, 1, 3), random_gap());
-      end
+      epoch_wrap();
     end
-    epoch_wrap();
 
-    mid_reset();
+    // Each part starts from an empty table, so the parts can run apart
     wide_prices = 1'b1;
-    slide_directed();
-    slide_random();
-    full_table_walk();
+    if (slides) begin
+      mid_reset();
+      slide_directed();
+      slide_random();
+    end
+    if (full_walk) begin
+      full_table_walk();
+    end
     repeat (LATENCY + 4) @(posedge clk);
     if (expect_q.size() != 0) begin
       fail($sformatf("%0d slots gave no output", expect_q.size()));
@@ -1710,14 +1843,20 @@ module tb_order_table;
     $display(
         "walk: %0d walked ops (%0d on the CAM), %0d met the walk (%0d on the CAM), adds %0d entering %0d beyond, longest walk %0d cycles",
         n_walked_ops, n_cam_walked, n_meet, n_cam_meet, n_rb_enter, n_rb_beyond, walk_cycles_max);
-    if (m.n_err[int'(CNT_UNKNOWN)] == 0 || m.n_err[int'(CNT_DUP_ADD)] == 0
-        || m.n_err[int'(CNT_FULL)] == 0 || m.n_err[int'(CNT_QTY)] == 0 || m.n_cam_adds == 0
-        || m.n_moves == 0) begin
+    $display("scan order: %0d ops bound the start, %0d out of order, last arc of starts %0d sets",
+             n_order_checks, n_order_fails, scan_len);
+    if (events && (m.n_err[int'(CNT_UNKNOWN)] == 0 || m.n_err[int'(CNT_DUP_ADD)] == 0
+                   || m.n_err[int'(CNT_FULL)] == 0 || m.n_err[int'(CNT_QTY)] == 0
+                   || m.n_cam_adds == 0 || m.n_moves == 0)) begin
       fail("an outcome was never exercised");
     end
-    if (n_done == 0 || n_killed == 0 || n_dropped == 0 || n_skipped == 0 || n_meet == 0
-        || n_cam_meet == 0 || n_cam_walked == 0 || n_rb_enter == 0 || n_rb_beyond == 0) begin
+    if (slides && (n_done == 0 || n_killed == 0 || n_dropped == 0 || n_skipped == 0 || n_meet == 0
+                   || n_cam_meet == 0 || n_cam_walked == 0 || n_rb_enter == 0 || n_rb_beyond == 0
+                   || (HALF_SETS > 64 && n_order_checks == 0))) begin
       fail("a walk outcome was never exercised");
+    end
+    if (full_walk && n_done == 0) begin
+      fail("the full-table walk gave no walk done");
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

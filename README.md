@@ -71,13 +71,21 @@ The ports, formats, arithmetic and registers are specified in
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test` and `make coverage`. `.ci/run` installs the Python packages and then calls it.
+The test command is `make ci`. `.ci/run` installs the Python packages and then
+calls it. It runs `make lint`, `make elab`, the unit testbenches and
+`make coverage`, and then `make cov-test`, whose `N passed, M failed` line
+ends the output. The coverage build is the top-level testbench with the same
+flags and Verilator's line and branch counters added, so every check runs in
+it. CI therefore builds the testbench once and runs each case once, and
+`make cov-test` judges that run exactly as `make tb-test` judges its own (see
+"Test and coverage runs" in "Testbench and case files").
 
 | Target | What it runs |
 | --- | --- |
 | make lint | Verilator -Wall and slang on the full and the small build |
-| make test | unit testbenches and every top-level case in `dv/tests/cases` |
+| make test | unit testbenches and every top-level case in `dv/tests/cases` on the plain testbench build |
+| make unit | the unit testbenches alone, with the event, slide and full-table parts of the full-size order-table test run side by side |
+| make cov-test | the per-case results and worst figures of the last `make coverage` run |
 | make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors) |
 | make elab-full | the same on the full-size build, by hand (over 25 minutes) |
 | make coverage | line and branch coverage of the RTL over every top-level case |
@@ -108,7 +116,7 @@ from the Python reference model.
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 612.8 ps (order table), 639.0 ps (mid and log), 775.8 ps (best), 927.3 ps (ingress with its issue register), 1,317.7 ps (cfg), 652.1 ps (ladder fold engine), -972.7 ps (ladder) | make synth SYN_TOP=<unit> |
 | per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765), qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
-| slide walk of a full table | | 65,578 cycles for 65,568 adds | make unit-order_table |
+| slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots for 171 folds | make test (slide_guard) |
 
 ## Formal proofs
@@ -138,8 +146,8 @@ bound into the units, so the same properties also compile in Verilator.
 | Full-size synthesis has no figures yet | `make synth` passes the flow's memory check and, with the new strike state, reaches ABC mapping after about 20 minutes instead of 51, but ABC maps one module at a time. A run on the final RTL was stopped after 62 minutes with ABC through 38 modules, before the order table's walk, the RAM tiles and the scheduler, and qlb_sched_scan alone has run over 40 minutes in ABC. The scheduler and delta engine have no timing figure. See `syn/README.rst`. |
 | Formal harnesses are cut down | The level proof assumes no slide commands and no rebuild adds, and the order-table commit proof holds slide requests idle, because neither harness models the walk. The bank proof does not follow the parameter values. See `formal/README.rst`. |
 | Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
-| The order-table unit test does not check the cyclic order of the slide scan | It checks one pass point per location, every set before the CAM, and the exact set of rebuild adds. |
-| CI takes longer than ten minutes | Verilator's C++ for the scheduler's per-strike state is one very large function, and the full-table and slide-capacity cases run over 300,000 cycles each, twice (test and coverage). |
+| The order-table unit test does not see where a build starts after a clear ended the one before | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
+| CI takes longer than ten minutes on two cores | `make ci` now builds the top-level testbench once and runs each case once, and the order-table unit test takes 278 CPU seconds for both builds and all runs, where its full-size build alone took over 224 before (`make unit-order_table`). The steps measured so far still add up to over 1,700 CPU seconds, more than 14 minutes on two cores. In a clean clone on the shared 8-core machine (`time bash .ci/run`), lint and elaboration took 77 CPU seconds, the ingress, delta and ladder unit tests and `make cases` 738, the best and scheduler unit tests at least 388, and one top-level testbench build at least 298 when the run was stopped, so no wall time is given. CPU times on that machine varied by up to 40% with its load. The largest single compile is the scheduler's next state, one 8,192-bit expression that Verilator emits as one C++ function of about 137,000 lines, which no split option can break up. |
 | No four-state or gate-level simulation | Verilator is two-state, so the testbench's X checks cannot fire. Icarus was not run on RTL or on a netlist. |
 | Mutants and place and route | `make mutants` and `make pnr` are not written. |
 | Full-size elaboration is outside CI | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
