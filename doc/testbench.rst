@@ -178,3 +178,101 @@ above and prints the same per-case lines, worst figures and closing
 is missing, or older than the binary or the stimulus file, fails. Both runs use
 as many jobs as the machine has cores, and ``make tb-test`` starts the cases
 with the longest stimulus first.
+Soak cases
+----------
+
+The soak cases mix the features of the directed cases the way a trading day
+does. Each one binds several books on several feeds, gives some of them strike
+chains and then sends random traffic at one event every 2 cycles. About once
+in 80 events the generator takes a host action before the next event. The
+traffic of a book is made of adds, modifies that keep or move the price,
+deletes and executes, priced at the best, deep in the book, within a few ticks
+of a window edge or just beyond it. Now and then the only order of a best
+level is deleted and, back to back, another order of that side is moved across
+the old best. Rarer still are five back-to-back events on one order at a best
+level, and ten adds whose IDs share both candidate sets, so that they fill both
+sets and reach the CAM, followed by changes to each of them.
+
+The host actions are:
+
+* window slides up and down by up to 1,024 ticks at named sequences, some
+  followed a few slots later by a second slide of the same book (refused with
+  SLIDE_BUSY) or by a clear-book or removal that ends the slide, and slides of
+  other books queued behind them;
+* feed gaps followed by stale clears, old and duplicate sequences, RESYNC and
+  a restart at a higher sequence, and events of unbound instruments;
+* order errors (double delete, add of a live ID, zero quantity, execute above
+  the live quantity), followed by a stale clear or a clear-book;
+* removal of a trading instrument and the add of a new instrument and base on
+  its book;
+* bank swaps with new shadow parameters and a refused write to the active
+  bank, strike and block adds (some refused with OWNER) and removals, all
+  while the mids move;
+* level and delta backpressure for a few hundred events;
+* reads of registers that no event in flight can change, and calm points of
+  400 idle cycles with the book and feed counters, STALE, BOUND, STATUS, the
+  done registers, PRM_STATE, IRQ_STATUS and its clearing, COUNTER_CLEAR and a
+  latency measurement.
+
+=============  ==============  ======  ====================================
+Case           Books (feeds)   Chains  Weighted towards
+=============  ==============  ======  ====================================
+soak_day       5 (3)           3       every action alike
+soak_slides    4 (2)           2       slides, their collisions and clears
+soak_reconfig  3 (2)           3       swaps, strike changes, errors
+soak_feeds     8 (4)           4       gaps, old sequences, RESYNC, rebinds
+=============  ==============  ======  ====================================
+
+Measured with ``make tb-case`` on seed 1, one case at a time on a loaded
+machine:
+
+=============  ======  ======  ======  =========  =========
+Case           Events  Slides  Cycles  Deltas     CPU time
+=============  ======  ======  ======  =========  =========
+soak_day       6,398   3       52,269  5,342      15.3 s
+soak_slides    6,349   3       49,311  4,293      16.5 s
+soak_reconfig  6,104   1       39,636  10,475     14.8 s
+soak_feeds     4,891   2       39,220  3,650      11.8 s
+=============  ======  ======  ======  =========  =========
+
+Slides counts the slides that run to their completion record. The four cases
+add about a minute of CPU time to each run of the suite.
+
+Every case has its own seed in ``dv/model/gen_soak_cases.py``, and ``make
+cases`` writes it with the others. The generator checks that its seed gave
+every action the case is meant to mix, so a change of the generator that loses
+one fails when the cases are written.
+
+Timing and the model
+~~~~~~~~~~~~~~~~~~~~
+
+The model has no cycles, so the generator places an action only where the
+interface note makes its outcome independent of timing:
+
+* Every command is named. A FIFO is pushed only while the design cannot hold
+  more entries than the model, which counts a command applied within the last
+  100 cycles without backpressure as still queued.
+* The model completes a slide only when the case waits for its completion
+  record. A clear-book, a removal or a second slide of a sliding book is
+  therefore placed within 150 cycles of the slide's slot, long before any
+  build can finish, and counters are cleared and SLIDE_CNT and IRQ_STATUS read
+  only while no slide runs.
+* A slide that is to run to completion is started only while at least 3,000
+  events of traffic are left (3,500 in ``soak_day``), one at a time (two in
+  ``soak_slides``), and it is waited for, oldest first, once it has had them.
+  A slide queued behind k others gets the limit of (k + 1) times 140,000
+  cycles. Slides that a clear-book or removal ends can start at any point.
+* PRM_STATE is compared in its owner fields only for a strike of an owned
+  block, because the interface note defines them only for one.
+* Feed f counts its sequences from f · 2^32 + 1, because the delta checker
+  keys stamps and latency by sequence alone.
+* An L line is written only for a refresh in which every strike of the chain
+  changes, so the first dispatch gives the first delta. It bounds the first
+  delta by 40 cycles and the last by 170, because a chain spread over sparse
+  blocks can take longer than 37 + max(E, O).
+
+``soak_slides`` keeps every slot that starts or ends a slide back to back with
+the slot before it. The other three leave 40 idle cycles before such a slot,
+which also drains the input FIFO, because the beat just before it shows the
+window state of the slot after it (a listed known issue), and they would
+otherwise fail on that alone.

@@ -2224,7 +2224,8 @@ def main():
     import multiprocessing
 
     import gen_slide_cases
-    makers = CASES + gen_slide_cases.SLIDE_CASES
+    import gen_soak_cases
+    makers = CASES + gen_slide_cases.SLIDE_CASES + gen_soak_cases.SOAK_CASES
     # Cases are independent and seeded on their own, so they are built in parallel
     with multiprocessing.Pool() as pool:
         for line in pool.imap(build, makers):

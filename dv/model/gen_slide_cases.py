@@ -16,7 +16,7 @@ class SlideCase(Case):
         self.held = set()  # books held since the last settle
         self.running = []  # slides with a SLIDE line and no end yet
         self.slot_vlines = 0
-        self.errors = {}  # (mid, strike, bank) -> (call, error)
+        self.errors = {}  # (mid, strike, parameters, source) -> (call, error)
 
     def ev(self, etype, side, instr, order_id, price, qty, **kw):
         model = self.model
@@ -69,7 +69,7 @@ class SlideCase(Case):
             if (seq, k) in present:
                 continue
             strike = self.model.strikes[k]
-            key = (state.mid, k, state.bank)
+            key = (state.mid, k, strike.prm[state.bank], strike.source[state.bank])
             if key not in self.errors:
                 call = call_delta(state.ln_s, strike.prm[state.bank])
                 self.errors[key] = call, abs(call / 32768 - exact_call(state.mid, strike.source[state.bank]))
