@@ -712,6 +712,65 @@ def case_slide_subscription():
     return case
 
 
+def case_slide_next_slot():
+    case = SlideCase('slide_next_slot')
+    base = 8192
+    gaps = (1, 2, 3)
+    shifts = (512, -512)
+    books = list(range(12))
+
+    # Bids above the top and asks below the base build the market side of either slide
+    def layout(book, low):
+        instr = 0x660 + book
+        case.add(instr, BID, 1, low + 1808, 5)
+        case.add(instr, ASK, 2, low + 1818, 5)
+        case.add(instr, BID, 3, low + NUM_TICKS + 112, 5)
+        case.add(instr, ASK, 4, low - 192, 5)
+        case.quiet()
+
+    def event_pair(book, gap):
+        instr, low = 0x660 + book, case.model.books[book].base
+        case.add(instr, BID, 5, low + 1803, 3)
+        case.add(instr, BID, 6, low + 1804, 3, gap=gap)
+
+    # The command FIFO of a feed holds four, so the books are bound four at a time
+    for first in range(0, len(books), 4):
+        bind(case, [(0, book, 0x660 + book, base) for book in books[first:first + 4]])
+        for book in books[first:first + 4]:
+            layout(book, base)
+
+    scenarios = [(shift, gap) for shift in shifts for gap in gaps]
+    for book, (shift, gap) in zip(books[:6], scenarios):
+        case.note(f'slide by {shift} in the slot after an event slot, gap {gap}')
+        case.slide(0, book, shift, seq=case.next_seq[0] + 1)
+        event_pair(book, gap)
+        case.wait_slide(book)
+        case.quiet()
+
+    for book, (shift, gap) in zip(books[6:], scenarios):
+        instr, low = 0x660 + book, case.model.books[book].base
+        case.note(f'slide by {shift} ended by a clear-book in the slot after an event slot, gap {gap}')
+        case.slide(0, book, shift, seq=case.next_seq[0])
+        case.add(instr, ASK, 7, low + 1830, 2)
+        case.add(instr, BID, 8, low + 1802, 3)
+        case.clear(instr, gap=gap)
+        case.quiet()
+
+    for book, (shift, gap) in zip(books[6:], scenarios):
+        instr, low = 0x660 + book, case.model.books[book].base
+        layout(book, low)
+        case.note(f'slide by {shift} ended by a removal in the slot after an event slot, gap {gap}')
+        seq = case.next_seq[0]
+        case.slide(0, book, shift, seq=seq)
+        case.host.remove_instrument(0, book, case.next_tag(), seq=seq + 2)
+        case.add(instr, ASK, 7, low + 1830, 2)
+        case.add(instr, BID, 8, low + 1802, 3)
+        case.add(instr, BID, 9, low + 1801, 3, gap=gap)
+        case.quiet()
+    slide_registers(case, books)
+    return case
+
+
 SLIDE_CASES = [case_slide_review_cross, case_slide_refused, case_slide_up_down, case_slide_queued,
                case_slide_both_sides, case_slide_clear_remove, case_slide_edge_modify, case_slide_mixes,
-               case_slide_guard, case_slide_capacity, case_slide_subscription]
+               case_slide_guard, case_slide_capacity, case_slide_subscription, case_slide_next_slot]

@@ -177,8 +177,6 @@ module qlb_ladder_slide
   base_t     [NUM_BOOKS-1:0]  enter_low_r;
   feed_t     [NUM_BOOKS-1:0]  feed_r;
   epoch_t    [NUM_BOOKS-1:0]  epoch_r;
-  logic      [NUM_BOOKS-1:0]  up_r;  // the slide moves the window up
-  summary_t  [NUM_BOOKS-1:0]  enter_mask_r;
   book_vec_t [NUM_BOOKS-1:0]  older_r;  // older_r[i][j]: slide i accepted before slide j
   book_vec_t                  pending_nxt;
 
@@ -227,8 +225,6 @@ module qlb_ladder_slide
                                             : new_base[BASE_W-1:0];
       feed_r[bcmd.book]         <= i_meta.feed;
       epoch_r[bcmd.book]        <= bcmd.epoch;
-      up_r[bcmd.book]           <= shift_up;
-      enter_mask_r[bcmd.book]   <= leave_mask;
     end
   end
 
@@ -336,7 +332,52 @@ module qlb_ladder_slide
   // A built side waits while its best may lie in a quiet level: the market
   // side until a live level sits in the entering range, the other side while
   // it holds no live level at all.
-  logic [1:0][NUM_BOOKS-1:0] window_r;
+  //
+  // A slot takes its flags four cycles after its meta, when the summary holds
+  // exactly the ops up to that slot. The next slot's slide or clear can be in
+  // pending_r by then, so the flags read the slide state two cycles late.
+  // The decision registers give the first cycle of the delay.
+  logic                                 up_d1_r;
+  logic                                 flag_valid_r;
+  book_t                                flag_book_r;
+  logic                                 flag_up_r;
+  summary_t                             flag_mask_r;
+  logic     [1:0][NUM_BOOKS-1:0]        armed;         // pending and built, side not done
+  logic     [1:0][1:0][NUM_BOOKS-1:0]   armed_r;       // one and two cycles ago
+  logic     [NUM_BOOKS-1:0]             up_r;          // the slide moves the window up
+  summary_t [NUM_BOOKS-1:0]             enter_mask_r;
+  logic     [1:0][NUM_BOOKS-1:0]        window_r;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BOOKS; b++) begin
+      for (int s = 0; s < 2; s++) begin
+        logic done;
+        done = i_active && (32'(i_active_book) == b) && i_side_done[s];
+        armed[s][b] = pending_r[b] && enter_r[b].build[s] && !done;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flag_valid_r <= 1'b0;
+      armed_r      <= '0;
+    end else begin
+      flag_valid_r <= accept_r;
+      armed_r      <= {armed_r[0], armed};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    up_d1_r     <= shift_up;
+    flag_book_r <= book_r;
+    flag_up_r   <= up_d1_r;
+    flag_mask_r <= mask_r;
+    if (flag_valid_r) begin
+      up_r[flag_book_r]         <= flag_up_r;
+      enter_mask_r[flag_book_r] <= flag_mask_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,12 +386,10 @@ module qlb_ladder_slide
       for (int b = 0; b < NUM_BOOKS; b++) begin
         for (int s = 0; s < 2; s++) begin
           logic market;
-          logic done;
           logic live;
           market = (side_e'(s) == SIDE_BID) ? up_r[b] : !up_r[b];
-          done = i_active && (32'(i_active_book) == b) && i_side_done[s];
-          live = market ? ((i_summary[s][b] & enter_mask_r[b]) != '0) : (i_summary[s][b] != '0);
-          window_r[s][b] <= pending_r[b] && enter_r[b].build[s] && !done && !live;
+          live   = market ? ((i_summary[s][b] & enter_mask_r[b]) != '0) : (i_summary[s][b] != '0);
+          window_r[s][b] <= armed_r[1][s][b] && !live;
         end
       end
     end
