@@ -88,6 +88,7 @@ include dv/tb/tb.mk
 include cov/coverage.mk
 include formal/formal.mk
 include syn/syn.mk
+include dv/mutants/mutants.mk
 
 # MODEL
 # The reference model writes the case files, which are not kept in git

@@ -289,3 +289,73 @@ otherwise fail on that alone.
 the slot before it. The other three leave 3 idle cycles before such a slot,
 because the beat just before it shows the window state of the slot after it
 (a listed known issue), and they would otherwise fail on that alone.
+Deliberate test bugs
+--------------------
+
+We measure how well the top-level cases find bugs by planting deliberate test
+bugs (mutants) in copies of the RTL. Each one is a single slip of the kind a
+reviewer could miss, such as an off-by-one in a range compare, a dropped
+forward or a flag taken from the wrong condition, and each changes what the
+design does, not only an assertion. The product RTL is never edited and has no
+switch for any of them.
+
+``make mutants`` (outside CI) reads ``dv/mutants/mutants.tsv``, which holds one
+mutant a line: its name, unit, file, the cases to run (``all`` or a named
+subset with its reason), the exact original text, its replacement and a
+one-line description. For each mutant the runner:
+
+* copies ``rtl/`` to ``build/mutants/<name>/rtl`` and replaces the original
+  text, which must occur exactly once in the file;
+* lints the copy with the Verilator command of ``make lint`` on the full build;
+* builds the top-level testbench against the copy's ``qlb.f`` with the flags of
+  ``make tb-build``;
+* runs the cases, shortest first, and stops at the first one that fails.
+
+Before that, every case is run on the unchanged RTL with the ``tb-build``
+binary, and a case that fails there stops the run with an error. The times of
+this run order the cases and set their wall-clock limits.
+
+A mutant is killed when a case fails by a mismatch, an assertion or the cycle
+watchdog. It survives when every case passes. It is invalid when the original
+text does not occur exactly once, when the copy does not lint or build, or when
+a case passes its wall-clock limit (five times its time on the unchanged RTL,
+and at least 300 s) and no other case fails. A build error or a time-out is
+never counted as a kill. The runner writes ``build/mutants/results.md`` with a
+summary line, and keeps each result in the mutant's folder, where it is reused
+while the row, the RTL, the testbench and the cases are unchanged.
+``MUT_ONLY=name,name`` runs a subset of the table, and ``make mutants-report``
+writes the results table from the kept results without running anything.
+
+The table holds 25 mutants over every unit. One run of ``make mutants`` on seed
+1 gave results for three of them, listed below. Twelve in all passed the lint
+step, and none failed it. A fourth, ``sched_win_edge`` (the dirty rule leaves
+ln S equal to the window top outside the window), had passed 37 of the 41 cases
+when the run was stopped, with the four longest still running, so it has no
+result. The other 21 have none either, because each build of the full-size
+testbench took about 25 minutes on a shared machine and a build was started
+only while 8 GB of memory was free. The run keeps its results, so a later
+``make mutants`` continues from where this one stopped.
+
+==================  ===========  ============================================  ========  =====================
+Mutant              Unit         Bug                                           Result    Killing case
+==================  ===========  ============================================  ========  =====================
+ing_cmd_late        ingress      named book command applied one event late     killed    dr3_clear_after_add
+ot_epoch_live       order_table  liveness ignores the book epoch               killed    dr3_clear_after_add
+cfg_irq_clear       cfg          IRQ_STATUS clear wins over a set in the       survived
+                                 same cycle
+==================  ===========  ============================================  ========  =====================
+
+``ot_epoch_live`` was caught by the ladder's order-count assertion (a level's
+count went below zero) before any output mismatch.
+
+Weaknesses
+~~~~~~~~~~
+
+``cfg_irq_clear`` is not equivalent, because a set that meets the clear is
+lost, so a later read of ``IRQ_STATUS`` differs, and so does ``o_irq`` if the
+bit is enabled. All 41 cases passed on it. The cases write ``IRQ_STATUS`` only
+between bursts of events, and the model gives no cycle timing, so they meet the
+collision only by chance. A test would have to land the write-one-to-clear in
+the cycle that a count or command report sets the same bit, with no later set,
+and read the bit back. That needs a known event-to-count latency at the top
+level, or a unit test of ``qlb_cfg`` that pulses a count in the write cycle.

@@ -94,6 +94,7 @@ it. CI therefore builds the testbench once and runs each case once, and
 | make accuracy | fixed-point delta against SciPy's norm.cdf over random draws, in the model |
 | make formal | SymbiYosys proofs (outside CI) |
 | make synth | ASAP7 synthesis and pre-placement timing (outside CI) |
+| make mutants | deliberate test bugs, each applied to its own copy of the RTL and run against the top-level cases (outside CI) |
 
 ## Measured results
 
@@ -113,6 +114,7 @@ from the Python reference model.
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (656 of 667), branches 96.1% (998 of 1,038) | make coverage |
+| deliberate test bugs killed by the top-level cases, of 25 in the mutant table | every survivor gets a test or is shown equivalent | 2 killed, 1 survived, 0 invalid, 22 without a result yet | make mutants |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 612.8 ps (order table), 639.0 ps (mid and log), 775.8 ps (best), 927.3 ps (ingress with its issue register), 1,317.7 ps (cfg), 652.1 ps (ladder fold engine), -972.7 ps (ladder) | make synth SYN_TOP=<unit> |
 | per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765), qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
