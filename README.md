@@ -95,6 +95,7 @@ it. CI therefore builds the testbench once and runs each case once, and
 | make formal | SymbiYosys proofs (outside CI) |
 | make synth | ASAP7 synthesis and pre-placement timing (outside CI) |
 | make mutants | deliberate test bugs, each applied to its own copy of the RTL and run against the top-level cases (outside CI) |
+| make synth | ASAP7 synthesis bottom-up (each unit alone, then the top with the units as black boxes) and pre-placement timing of the whole block (outside CI); `SYN_TOP=<unit>` runs one unit |
 
 ## Measured results
 
@@ -116,6 +117,8 @@ from the Python reference model.
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (656 of 667), branches 96.1% (998 of 1,038) | make coverage |
 | deliberate test bugs killed by the top-level cases, of 25 in the mutant table | every survivor gets a test or is shown equivalent | 2 killed, 1 survived, 0 invalid, 22 without a result yet | make mutants |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 612.8 ps (order table), 639.0 ps (mid and log), 775.8 ps (best), 927.3 ps (ingress with its issue register), 1,317.7 ps (cfg), 652.1 ps (ladder fold engine), -972.7 ps (ladder) | make synth SYN_TOP=<unit> |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), -224.4 ps (ladder), scheduler not finished | make synth SYN_TOP=<unit> |
+| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | no figure, the scheduler run did not finish | make synth |
 | per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765), qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
@@ -145,7 +148,7 @@ bound into the units, so the same properties also compile in Verilator.
 | The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
 | A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
 | qlb_ladder misses 450 MHz | Alone at full size its worst setup slack is -972.7 ps (6,341 failing endpoints, `make synth SYN_TOP=qlb_ladder`). The worst paths run from the slot command decode (a slide end on a clear or removal) through the rebuild-add gate into the rebuild RAM's read address and read registers. The fix (take the drop out of the read controls and register the command decode at the ladder input) was not yet made. `qlb_ladder.sv` is also over the 600-line split guideline. |
-| Full-size synthesis has no figures yet | `make synth` passes the flow's memory check and, with the new strike state, reaches ABC mapping after about 20 minutes instead of 51, but ABC maps one module at a time. A run on the final RTL was stopped after 62 minutes with ABC through 38 modules, before the order table's walk, the RAM tiles and the scheduler, and qlb_sched_scan alone has run over 40 minutes in ABC. The scheduler and delta engine have no timing figure. See `syn/README.rst`. |
+| Full-size synthesis has no block figure yet | `make synth` synthesizes the eight units side by side and the top with the units as black boxes, then times the joined netlist. Seven units and the top were synthesized and timed on the current RTL, but the scheduler run was stopped after 82 minutes in ABC on qlb_sched_scan, so the block has no timing figure. See `syn/README.rst`. |
 | Formal harnesses are cut down | The level proof assumes no slide commands and no rebuild adds, and the order-table commit proof holds slide requests idle, because neither harness models the walk. The bank proof does not follow the parameter values. See `formal/README.rst`. |
 | Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | The order-table unit test does not see where a build starts after a clear ended the one before | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
