@@ -14,6 +14,9 @@ units/qlb_ladder_side.sv
 units/qlb_ladder_rebuild.sv
 units/qlb_ladder_fold.sv
 units/qlb_ladder_slide.sv
+units/qlb_ladder_phase.sv
+units/qlb_ladder_snap.sv
+units/qlb_ladder_guard.sv
 units/qlb_ladder.sv
 units/qlb_best_msb.sv
 units/qlb_best_search.sv

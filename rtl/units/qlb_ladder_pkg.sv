@@ -19,6 +19,15 @@ package qlb_ladder_pkg;
     MODE_SUMMARY = 2'd3   // zero delta, publishes the summary word only
   } level_mode_e;
 
+  // Phase of the active window slide
+  typedef enum logic [2:0] {
+    PHASE_IDLE     = 3'd0,
+    PHASE_BUILD    = 3'd1,  // walk under way
+    PHASE_DRAIN    = 3'd2,  // walk done, rebuild adds still in flight
+    PHASE_FOLD     = 3'd3,
+    PHASE_COMPLETE = 3'd4   // folds issued, completion record owed
+  } slide_phase_e;
+
   typedef struct packed {
     count_t count;
     qsum_t  qty;

@@ -6,7 +6,9 @@ module qlb_ladder_rebuild
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_drop,      // forget every level and the adds in flight
-    input  logic                 i_add,
+    input  logic                 i_adding,    // adds may come, the add port owns the read
+    input  logic                 i_folding,   // fold reads may come
+    input  logic                 i_add,       // dropped here if i_drop is set
     input  tick_t                i_add_tick,
     input  qty_t                 i_add_qty,
     input  logic                 i_rd,        // fold read, only while no add is in flight
@@ -100,15 +102,19 @@ module qlb_ladder_rebuild
     end
   end
 
+  // The read port follows the phase flags, not the add and read strobes, so
+  // the address and slice registers see no decode. A read nobody asked for
+  // is never used. A write in a drop cycle goes ahead, because its touched bit
+  // is cleared in that cycle and the word is never read back.
   qlb_ram_1r1w #(
       .WIDTH($bits(level_t)),
       .DEPTH(NUM_TICKS)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_rd_en  (i_add || i_rd),
-      .i_rd_addr(i_add ? i_add_tick : i_rd_tick),
+      .i_rd_en  (i_adding || i_folding),
+      .i_rd_addr(i_adding ? i_add_tick : i_rd_tick),
       .o_rd_data(ram_rd),
-      .i_wr_en  (r2_valid_r && !i_drop),
+      .i_wr_en  (r2_valid_r),
       .i_wr_addr(r2_tick_r),
       .i_wr_data(r2_level_r)
   );
@@ -122,6 +128,12 @@ module qlb_ladder_rebuild
   a_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> !i_add && !o_busy)
   else $error("qlb_ladder_rebuild: fold read while adds are in flight");
+  a_add_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add |-> i_adding)
+  else $error("qlb_ladder_rebuild: add outside the add phase");
+  a_read_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> i_folding && !i_adding)
+  else $error("qlb_ladder_rebuild: fold read outside the fold phase");
   a_add_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_add |-> !$isunknown({i_add_tick, i_add_qty}));

@@ -237,11 +237,13 @@ module qlb_ladder_slide
   assign o_end       = emptied & pending_r;
 
   // ORDER OF WAITING SLIDES
+  // The accept order is total, so exactly one waiting slide has none older and
+  // its book is encoded with an OR instead of a priority chain.
   book_vec_t waiting;
+  book_vec_t oldest;
 
   always_comb begin
     waiting      = pending_r & ~started_r;
-    o_next_valid = 1'b0;
     o_next_book  = '0;
     for (int i = 0; i < NUM_BOOKS; i++) begin
       logic behind;
@@ -249,11 +251,10 @@ module qlb_ladder_slide
       for (int j = 0; j < NUM_BOOKS; j++) begin
         behind = behind || (waiting[j] && older_r[j][i]);
       end
-      if (waiting[i] && !behind) begin
-        o_next_valid = 1'b1;
-        o_next_book  = book_t'(i);
-      end
+      oldest[i] = waiting[i] && !behind;
+      o_next_book = o_next_book | (oldest[i] ? book_t'(i) : '0);
     end
+    o_next_valid = (oldest != '0);
   end
 
   // BEYOND COUNTS
@@ -411,6 +412,9 @@ module qlb_ladder_slide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (waiting != '0) |-> o_next_valid)
   else $error("qlb_ladder_slide: waiting slides with no oldest");
+  a_oldest_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(oldest))
+  else $error("qlb_ladder_slide: more than one oldest waiting slide");
   a_beyond_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beyond_valid && (i_beyond_delta < 0) && !pending_r[i_beyond_book] |->

@@ -5,4 +5,7 @@
 ../../../rtl/units/qlb_ladder_rebuild.sv
 ../../../rtl/units/qlb_ladder_fold.sv
 ../../../rtl/units/qlb_ladder_slide.sv
+../../../rtl/units/qlb_ladder_phase.sv
+../../../rtl/units/qlb_ladder_snap.sv
+../../../rtl/units/qlb_ladder_guard.sv
 ../../../rtl/units/qlb_ladder.sv

@@ -398,6 +398,8 @@ module tb_qlb_ladder_slide;
   int stat_window_checks;
   int stat_occ_checks;
   int stat_c1_decisions;
+  int stat_drop_adds;  // a clear ends the build in the cycle of one of its rebuild adds
+  int stat_drop_beyond;
   int last_fold_cycle  [2];
   int budget_walk_cycles;
   int budget_cycles;
@@ -478,6 +480,13 @@ module tb_qlb_ladder_slide;
     void'(completed_early(book));
     if (slide[book].phase == SLIDE_BUILD) begin
       stat_ended_build++;
+      if (rb_add.valid && (int'(rb_add.book) == book)) begin
+        if (rb_add.beyond) begin
+          stat_drop_beyond++;
+        end else begin
+          stat_drop_adds++;
+        end
+      end
     end else if (slide[book].phase == SLIDE_AFTER) begin
       stat_ended_fold++;
     end
@@ -1798,6 +1807,8 @@ module tb_qlb_ladder_slide;
 
     $display("slides %0d, accepted %0d, completed %0d, ended in build %0d, in fold %0d",
              stat_slides, stat_accepted, stat_completed, stat_ended_build, stat_ended_fold);
+    $display("builds ended in the cycle of a rebuild add %0d, of a beyond count %0d",
+             stat_drop_adds, stat_drop_beyond);
     $display("refused: arg %0d, busy %0d, best %0d; decisions with an op in c1: %0d",
              stat_refused[CMD_ST_SLIDE_ARG], stat_refused[CMD_ST_SLIDE_BUSY],
              stat_refused[CMD_ST_SLIDE_BEST], stat_c1_decisions);
