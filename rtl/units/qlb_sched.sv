@@ -44,6 +44,9 @@ module qlb_sched
   book_vec_t                     ready;
   book_vec_t                     restart;
   book_vec_t                     force_books;
+  book_vec_t                     ln_load;
+  book_vec_t                     bank_flip;
+  logic                          claim_valid;
 
   // BLOCK OWNERS
   logic        [ NUM_BLOCKS-1:0] owner_valid_r;
@@ -66,9 +69,12 @@ module qlb_sched
   cnt_evt_t                      cnt_r;
 
   // STRIKE STATE
+  blk_state_t  [ NUM_BLOCKS-1:0] block_state;
   logic        [NUM_STRIKES-1:0] strike_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // Flat rail view for the unit testbench and the dispatch-bound proof
   rail_e       [NUM_STRIKES-1:0] strike_rail;
-  logic        [NUM_STRIKES-1:0] strike_force;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [ NUM_BLOCKS-1:0] any_none;
   logic        [ NUM_BLOCKS-1:0] any_low;
   logic        [ NUM_BLOCKS-1:0] any_high;
@@ -162,6 +168,9 @@ module qlb_sched
     owner_nxt       = owner_r;
     restart         = '0;
     force_books     = '0;
+    ln_load         = '0;
+    bank_flip       = '0;
+    claim_valid     = 1'b0;
     op_valid        = 1'b0;
     op              = '0;
     apply_status    = CMD_ST_OK;
@@ -184,6 +193,7 @@ module qlb_sched
       if (token_r.book_valid && token_r.seq_ok) begin
         if (token_r.has_mid && (token_r.mid_changed || !has_mid_nxt[token_r.book])) begin
           ln_s_nxt[token_r.book]  = token_r.ln_s;
+          ln_load[token_r.book]   = 1'b1;
           stamp_nxt[token_r.book] = token_r.seq;
           restart[token_r.book]   = 1'b1;
         end
@@ -195,6 +205,7 @@ module qlb_sched
       case (apply.kind)
         SCMD_BANK_SWAP: begin
           bank_nxt[apply.book]    = !bank_r[apply.book];
+          bank_flip[apply.book]   = 1'b1;
           gen_nxt[apply.book]     = gen_r[apply.book] + 1'b1;
           restart[apply.book]     = 1'b1;
           force_books[apply.book] = 1'b1;
@@ -206,6 +217,7 @@ module qlb_sched
           end else begin
             owner_valid_nxt[apply_block] = 1'b1;
             owner_nxt[apply_block] = apply.book;
+            claim_valid = 1'b1;
             stamp_nxt[apply.book] = token_r.seq;
             op_valid = 1'b1;
             op.alive = 1'b1;
@@ -276,22 +288,28 @@ module qlb_sched
       .o_strike_evt(o_strike_evt),
       .i_dispatch  (dispatch_nxt),
       .i_result    (i_result),
+      .o_block     (block_state),
       .o_valid     (strike_valid),
       .o_rail      (strike_rail),
-      .o_force     (strike_force),
       .o_any_none  (any_none),
       .o_any_low   (any_low),
       .o_any_high  (any_high)
   );
 
   // HOST WRITES
-  // A write waits for recent dispatches of the same strike and bank, so the
-  // lanes never see it in the middle of a read.
+  // A write waits for dispatches of the same strike and bank in the last
+  // PRM_GUARD cycles, so the lanes never see it in the middle of a read. A
+  // dispatch of the write's own cycle is not checked, because its lane reads
+  // the parameters in the next cycle and sees no write from that cycle.
+  // verilator lint_off UNUSEDSIGNAL
+  // Only strikes and bank of a past dispatch matter to a write
   dispatch_t [PRM_GUARD-1:0] history_r;
+  // verilator lint_on UNUSEDSIGNAL
   block_t                    prm_block;
   logic                      prm_refuse;
   logic                      prm_wait;
   logic                      prm_go;
+  logic                      win_busy;
   logic                      prm_done_r;
   logic                      prm_ok_r;
   prm_wr_t                   prm_out_r;
@@ -301,21 +319,20 @@ module qlb_sched
     prm_refuse = strike_valid[i_prm_wr.strike] && owner_valid_r[prm_block]
         && (bank_r[owner_r[prm_block]] == i_prm_wr.bank);
     prm_wait = 1'b0;
-    for (int h = 0; h <= PRM_GUARD; h++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      // Only strikes and bank of a past dispatch matter to a write
-      dispatch_t past;
-      // verilator lint_on UNUSEDSIGNAL
-      past = (h == PRM_GUARD) ? dispatch_nxt : history_r[h];
+    for (int h = 0; h < PRM_GUARD; h++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (past.lane[l].valid && (past.lane[l].strike == i_prm_wr.strike)
-            && (past.bank == i_prm_wr.bank)) begin
+        if (history_r[h].lane[l].valid && (history_r[h].lane[l].strike == i_prm_wr.strike)
+            && (history_r[h].bank == i_prm_wr.bank)) begin
           prm_wait = 1'b1;
         end
       end
     end
-    prm_go = i_prm_wr.valid && !prm_done_r && !prm_wait;
-    win_wr = prm_go && !prm_refuse && i_prm_wr.write_win;
+    prm_go   = i_prm_wr.valid && !prm_done_r && !prm_wait;
+    win_wr   = prm_go && !prm_refuse && i_prm_wr.write_win;
+
+    // The scan stalls for the whole time a window write is held, which keeps the
+    // refusal and wait compares out of the pick path
+    win_busy = i_prm_wr.valid && i_prm_wr.write_win;
   end
 
   always_ff @(posedge i_clk) begin
@@ -342,8 +359,13 @@ module qlb_sched
       .i_ready        (ready),
       .i_ln_s         (ln_s_r),
       .i_bank         (bank_r),
-      .i_ln_s_nxt     (ln_s_nxt),
-      .i_bank_nxt     (bank_nxt),
+      .i_ln_load      (ln_load),
+      .i_ln_new       (token_r.ln_s[LN_W-1-:UNION_W]),
+      .i_bank_flip    (bank_flip),
+      .i_claim_valid  (claim_valid),
+      .i_claim_block  (apply_block),
+      .i_claim_ln     (ln_s_nxt[apply.book][LN_W-1-:UNION_W]),
+      .i_claim_bank   (bank_nxt[apply.book]),
       .i_restart      (restart),
       .i_force        (force_books),
       .i_add_valid    (add_valid),
@@ -351,11 +373,11 @@ module qlb_sched
       .i_rearm_valid  (rearm_valid),
       .i_rearm_block  (rearm_block),
       .i_rearm_force  (rearm_force),
-      .i_valid        (strike_valid),
-      .i_rail         (strike_rail),
+      .i_block        (block_state),
       .i_any_none     (any_none),
       .i_any_low      (any_low),
       .i_any_high     (any_high),
+      .i_win_busy     (win_busy),
       .i_win_wr_valid (win_wr),
       .i_win_wr_bank  (i_prm_wr.bank),
       .i_win_wr_strike(i_prm_wr.strike),
@@ -372,8 +394,7 @@ module qlb_sched
       .i_push        (blk_push),
       .i_entry       (blk_entry),
       .o_pop         (blk_pop),
-      .i_valid       (strike_valid),
-      .i_force       (strike_force),
+      .i_block       (block_state),
       .i_owner_valid (owner_valid_r),
       .i_owner       (owner_r),
       .i_ready       (ready),

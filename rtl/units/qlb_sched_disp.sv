@@ -3,32 +3,31 @@ module qlb_sched_disp
   import qlb_pkg::*;
   import qlb_sched_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // BLOCK QUEUE
-    input  logic                         i_push,
-    input  blk_entry_t                   i_entry,
-    output logic                         o_pop,
+    input  logic                        i_push,
+    input  blk_entry_t                  i_entry,
+    output logic                        o_pop,
     // STATE
-    input  logic       [NUM_STRIKES-1:0] i_valid,
-    input  logic       [NUM_STRIKES-1:0] i_force,
-    input  logic       [ NUM_BLOCKS-1:0] i_owner_valid,
-    input  book_t      [ NUM_BLOCKS-1:0] i_owner,
-    input  book_vec_t                    i_ready,
-    input  ln_t        [  NUM_BOOKS-1:0] i_ln_s,
-    input  seq_t       [  NUM_BOOKS-1:0] i_stamp,
-    input  book_vec_t                    i_bank,
-    input  gen_t       [  NUM_BOOKS-1:0] i_gen,
-    input  logic                         i_hold_valid,    // strike operation applied this cycle
-    input  block_t                       i_hold_block,
+    input  blk_state_t [NUM_BLOCKS-1:0] i_block,
+    input  logic       [NUM_BLOCKS-1:0] i_owner_valid,
+    input  book_t      [NUM_BLOCKS-1:0] i_owner,
+    input  book_vec_t                   i_ready,
+    input  ln_t        [ NUM_BOOKS-1:0] i_ln_s,
+    input  seq_t       [ NUM_BOOKS-1:0] i_stamp,
+    input  book_vec_t                   i_bank,
+    input  gen_t       [ NUM_BOOKS-1:0] i_gen,
+    input  logic                        i_hold_valid,    // strike operation applied this cycle
+    input  block_t                      i_hold_block,
     // REARM OF A HELD BLOCK
-    output logic                         o_rearm_valid,
-    output block_t                       o_rearm_block,
-    output logic                         o_rearm_force,
+    output logic                        o_rearm_valid,
+    output block_t                      o_rearm_block,
+    output logic                        o_rearm_force,
     // LANES
-    input  logic       [            1:0] i_dlt_credit,
-    output dispatch_t                    o_dispatch_nxt,
-    output dispatch_t                    o_dispatch
+    input  logic       [           1:0] i_dlt_credit,
+    output dispatch_t                   o_dispatch_nxt,
+    output dispatch_t                   o_dispatch
 );
 
   localparam int BLKQ_CNT_W = $clog2(BLKQ_DEPTH + 1);
@@ -66,20 +65,28 @@ module qlb_sched_disp
   );
 
   // PICK
-  logic    [CREDIT_W-1:0] credit_r;
-  bmask_t                 live;
-  bmask_t                 pick       [NUM_LANES];
-  bmask_t                 sent;
-  logic                   owned;
-  logic                   held;
-  logic                   ready;
-  logic                   send;
-  strike_t                lane_strike[NUM_LANES];
+  // The strike state of the head block is one block-wide mux, not a read per strike
+  logic       [CREDIT_W-1:0] credit_r;
+  blk_state_t                head_state;
+  bmask_t                    added;
+  bmask_t                    live;
+  bmask_t                    pick       [NUM_LANES];
+  bmask_t                    sent;
+  logic                      owned;
+  logic                      held;
+  logic                      ready;
+  logic                      send;
+  strike_t                   lane_strike[NUM_LANES];
+  logic                      lane_force [NUM_LANES];
 
   always_comb begin
+    head_state = i_block[head.block];
+    for (int j = 0; j < BLOCK_STRIKES; j++) begin
+      added[j] = (head_state.state[j] == STRIKE_ADDED);
+    end
     owned = i_owner_valid[head.block] && (i_owner[head.block] == head.book);
     ready = i_ready[head.book];
-    live  = head.mask & ~done_r & i_valid[{head.block, {BSTRIKE_W{1'b0}}}+:BLOCK_STRIKES];
+    live  = head.mask & ~done_r & head_state.valid;
     if (!owned) begin
       live = '0;
     end
@@ -92,11 +99,14 @@ module qlb_sched_disp
       lane_live = live & lane_positions(l);
       pick[l] = lane_live & (~lane_live + 1'b1);
       lane_strike[l] = {head.block, {BSTRIKE_W{1'b0}}};
-      for (int j = 0; j < BLOCK_STRIKES; j++) begin
-        if (pick[l][j]) begin
-          lane_strike[l][BSTRIKE_W-1:0] = BSTRIKE_W'(j);
+      for (int i = 0; i < BSTRIKE_W; i++) begin
+        bmask_t with_bit;
+        for (int j = 0; j < BLOCK_STRIKES; j++) begin
+          with_bit[j] = ((j >> i) & 1) == 1;
         end
+        lane_strike[l][i] = |(pick[l] & with_bit);
       end
+      lane_force[l] = |(pick[l] & added);
     end
 
     send = !empty && ready && (live != '0) && (credit_r != '0) && !held;
@@ -123,7 +133,7 @@ module qlb_sched_disp
       if (send && (pick[l] != '0)) begin
         o_dispatch_nxt.lane[l].valid = 1'b1;
         o_dispatch_nxt.lane[l].strike = lane_strike[l];
-        o_dispatch_nxt.lane[l].force_emit = i_force[lane_strike[l]];
+        o_dispatch_nxt.lane[l].force_emit = lane_force[l];
       end
     end
     if (!send) begin

@@ -20,6 +20,12 @@ package qlb_sched_pkg;
     STRIKE_ADDED = 2'd3   // not dispatched since its add, so its next result is forced out
   } strike_state_e;
 
+  // Chain bits and states of the strikes of one block, read a block at a time
+  typedef struct packed {
+    bmask_t                            valid;
+    strike_state_e [BLOCK_STRIKES-1:0] state;
+  } blk_state_t;
+
   // Add or removal of the strikes of one block, applied in one cycle
   typedef struct packed {
     logic   alive;

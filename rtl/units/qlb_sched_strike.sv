@@ -18,9 +18,9 @@ module qlb_sched_strike
     // verilator lint_on UNUSEDSIGNAL
     input  lane_result_t [  NUM_LANES-1:0] i_result,
     // STATE
+    output blk_state_t   [ NUM_BLOCKS-1:0] o_block,
     output logic         [NUM_STRIKES-1:0] o_valid,
     output rail_e        [NUM_STRIKES-1:0] o_rail,        // an added strike reads as none
-    output logic         [NUM_STRIKES-1:0] o_force,       // next dispatch forces its result out
     output logic         [ NUM_BLOCKS-1:0] o_any_none,
     output logic         [ NUM_BLOCKS-1:0] o_any_low,
     output logic         [ NUM_BLOCKS-1:0] o_any_high
@@ -28,19 +28,17 @@ module qlb_sched_strike
 
   typedef logic [LSTRIKE_W-1:0] lane_index_t;  // strike index without its lane bit
 
-  logic          [NUM_STRIKES-1:0]                valid_r;
-  logic          [NUM_STRIKES-1:0]                valid_nxt;
-  strike_state_e [NUM_STRIKES-1:0]                state_r;
-  strike_state_e [NUM_STRIKES-1:0]                state_nxt;
+  blk_state_t  [NUM_BLOCKS-1:0]                block_r;
+  blk_state_t  [NUM_BLOCKS-1:0]                block_nxt;
 
   // RECENT DISPATCHES
   // Entry k holds the dispatch of k + 1 cycles ago, so the window covers every
   // dispatch younger than the one whose result returns now.
-  logic          [ LANE_DEPTH-1:0][NUM_LANES-1:0] recent_valid_r;
-  lane_index_t   [ LANE_DEPTH-1:0][NUM_LANES-1:0] recent_index_r;
-  logic          [  NUM_LANES-1:0]                dispatched;
-  lane_index_t   [  NUM_LANES-1:0]                dispatched_index;
-  logic          [  NUM_LANES-1:0]                younger;
+  logic        [LANE_DEPTH-1:0][NUM_LANES-1:0] recent_valid_r;
+  lane_index_t [LANE_DEPTH-1:0][NUM_LANES-1:0] recent_index_r;
+  logic        [ NUM_LANES-1:0]                dispatched;
+  lane_index_t [ NUM_LANES-1:0]                dispatched_index;
+  logic        [ NUM_LANES-1:0]                younger;
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -78,7 +76,7 @@ module qlb_sched_strike
   always_comb begin
     op_mask = i_op.mask;
     if (!i_op.alive) begin
-      op_mask &= valid_r[{i_op.block, {BSTRIKE_W{1'b0}}}+:BLOCK_STRIKES];
+      op_mask &= block_r[i_op.block].valid;
     end
     op_exec = i_op_valid && (op_mask != '0);
   end
@@ -88,52 +86,70 @@ module qlb_sched_strike
   // A result sets the rail only while no younger dispatch of its strike is in
   // the lane and the strike has not been added since, because an older result
   // would hide the strike from a scan while a newer value is still coming.
-  // Every write is decoded per block and strike, because a write at a dynamic
-  // index into the 4,096-strike vectors costs synthesis a full-width demux.
+  // Every write is decoded into a block select and a position mask, because a
+  // write at a dynamic index into the 4,096-strike state costs synthesis a
+  // full-width demux.
+  logic   [ NUM_LANES-1:0][NUM_BLOCKS-1:0] result_block;
+  bmask_t [ NUM_LANES-1:0]                 result_pos;
+  logic   [NUM_BLOCKS-1:0]                 dispatch_block;
+  bmask_t                                  dispatch_pos;
+  logic   [NUM_BLOCKS-1:0]                 op_block;
+
   assign evt_nxt = '{valid: op_exec, block: i_op.block, mask: op_mask, alive: i_op.alive};
 
-  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_block_state
-    logic [NUM_LANES-1:0] result_here;
-    logic [NUM_LANES-1:0] dispatch_here;
-    logic                 op_here;
-
-    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-      assign result_here[l] = i_result[l].valid
-          && (i_result[l].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b)) && !younger[l];
-      assign dispatch_here[l] = dispatched[l]
-          && (i_dispatch.lane[l].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b));
+  always_comb begin
+    dispatch_pos = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int j = 0; j < BLOCK_STRIKES; j++) begin
+        result_pos[l][j] = i_result[l].valid && !younger[l]
+            && (i_result[l].strike[BSTRIKE_W-1:0] == BSTRIKE_W'(j));
+        if (dispatched[l] && (i_dispatch.lane[l].strike[BSTRIKE_W-1:0] == BSTRIKE_W'(j))) begin
+          dispatch_pos[j] = 1'b1;
+        end
+      end
     end
 
-    assign op_here = op_exec && (i_op.block == block_t'(b));
+    // Both lanes of a dispatch are in one block
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        result_block[l][b] = (i_result[l].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b));
+      end
+      dispatch_block[b] = dispatched[0]
+          ? (i_dispatch.lane[0].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b))
+          : (i_dispatch.lane[1].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b));
+      op_block[b] = op_exec && (i_op.block == block_t'(b));
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_block_state
+    bmask_t op_set;
+    bmask_t dispatch_clear;
+
+    assign op_set = op_block[b] ? op_mask : '0;
+    assign dispatch_clear = dispatch_block[b] ? dispatch_pos : '0;
 
     for (genvar j = 0; j < BLOCK_STRIKES; j++) begin : g_strike
-      localparam int S = b * BLOCK_STRIKES + j;
       localparam int L = j % NUM_LANES;
 
       logic result_set;
-      logic dispatch_clear;
-      logic op_set;
 
-      assign result_set = result_here[L] && (i_result[L].strike[BSTRIKE_W-1:0] == BSTRIKE_W'(j))
-          && valid_r[S] && (state_r[S] == STRIKE_NONE);
-      assign dispatch_clear = dispatch_here[L]
-          && (i_dispatch.lane[L].strike[BSTRIKE_W-1:0] == BSTRIKE_W'(j));
-      assign op_set = op_here && op_mask[j];
-      assign valid_nxt[S] = op_set ? i_op.alive : valid_r[S];
-      assign state_nxt[S] = op_set ? (i_op.alive ? STRIKE_ADDED : STRIKE_NONE)
-          : dispatch_clear ? STRIKE_NONE
-          : result_set ? strike_state_e'(i_result[L].rail) : state_r[S];
+      assign result_set = result_block[L][b] && result_pos[L][j] && block_r[b].valid[j]
+          && (block_r[b].state[j] == STRIKE_NONE);
+      assign block_nxt[b].valid[j] = op_set[j] ? i_op.alive : block_r[b].valid[j];
+      assign block_nxt[b].state[j] = op_set[j] ? (i_op.alive ? STRIKE_ADDED : STRIKE_NONE)
+          : dispatch_clear[j] ? STRIKE_NONE
+          : result_set ? strike_state_e'(i_result[L].rail) : block_r[b].state[j];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-      state_r <= '0;  // every strike at STRIKE_NONE
-      evt_r   <= '0;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        block_r[b] <= '0;  // out of its chain at STRIKE_NONE
+      end
+      evt_r <= '0;
     end else begin
-      valid_r <= valid_nxt;
-      state_r <= state_nxt;
+      block_r <= block_nxt;
       evt_r   <= evt_nxt;
     end
   end
@@ -145,12 +161,13 @@ module qlb_sched_strike
     bmask_t high;
 
     for (genvar j = 0; j < BLOCK_STRIKES; j++) begin : g_strike
-      assign o_force[b*BLOCK_STRIKES+j] = (state_r[b*BLOCK_STRIKES+j] == STRIKE_ADDED);
-      assign o_rail[b*BLOCK_STRIKES+j] = o_force[b*BLOCK_STRIKES+j] ? RAIL_NONE
-          : rail_e'(state_r[b*BLOCK_STRIKES+j]);
-      assign none[j] = valid_r[b*BLOCK_STRIKES+j] && (o_rail[b*BLOCK_STRIKES+j] == RAIL_NONE);
-      assign low[j] = valid_r[b*BLOCK_STRIKES+j] && (o_rail[b*BLOCK_STRIKES+j] == RAIL_LOW);
-      assign high[j] = valid_r[b*BLOCK_STRIKES+j] && (o_rail[b*BLOCK_STRIKES+j] == RAIL_HIGH);
+      assign o_valid[b*BLOCK_STRIKES+j] = block_r[b].valid[j];
+      assign o_rail[b*BLOCK_STRIKES+j] = (block_r[b].state[j] == STRIKE_ADDED) ? RAIL_NONE
+          : rail_e'(block_r[b].state[j]);
+      assign none[j] = block_r[b].valid[j] && ((block_r[b].state[j] == STRIKE_NONE)
+          || (block_r[b].state[j] == STRIKE_ADDED));
+      assign low[j] = block_r[b].valid[j] && (block_r[b].state[j] == STRIKE_LOW);
+      assign high[j] = block_r[b].valid[j] && (block_r[b].state[j] == STRIKE_HIGH);
     end
 
     assign o_any_none[b] = |none;
@@ -161,7 +178,7 @@ module qlb_sched_strike
   assign o_add_valid  = op_exec && i_op.alive;
   assign o_add_block  = i_op.block;
   assign o_strike_evt = evt_r;
-  assign o_valid      = valid_r;
+  assign o_block      = block_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -171,7 +188,7 @@ module qlb_sched_strike
   a_evt_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_strike_evt.valid |-> ((o_strike_evt.mask
-      & valid_r[{o_strike_evt.block, {BSTRIKE_W{1'b0}}}+:BLOCK_STRIKES])
+      & block_r[o_strike_evt.block].valid)
       == (o_strike_evt.alive ? o_strike_evt.mask : '0)))
   else $error("qlb_sched_strike: strike event does not match the chain state");
 
@@ -209,8 +226,9 @@ module qlb_sched_strike
     // except one that left the lane in the cycle of the change
     a_result_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_result[l].valid && valid_r[i_result[l].strike] && !younger[l] && !evt_hit
-        |-> (state_r[i_result[l].strike] == STRIKE_NONE))
+        i_result[l].valid && o_valid[i_result[l].strike] && !younger[l] && !evt_hit
+        |-> (block_r[i_result[l].strike[STRIKE_W-1:BSTRIKE_W]].state[i_result[l].strike[BSTRIKE_W-1:0]]
+             == STRIKE_NONE))
     else $error("qlb_sched_strike: result of strike %0d after its add", i_result[l].strike);
 
     a_result_parity :
@@ -225,7 +243,7 @@ module qlb_sched_strike
 
     a_dispatch_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dispatched[l] |-> valid_r[i_dispatch.lane[l].strike])
+        dispatched[l] |-> o_valid[i_dispatch.lane[l].strike])
     else $error("qlb_sched_strike: strike dispatched outside its chain");
   end
 `endif
