@@ -31,7 +31,7 @@ qlb_mid_log         6          mid, leading-zero count, 1,024-segment log table
 qlb_sched           6          per-feed command FIFOs, rail states, block window
                                unions, block scan, dispatch of one even and one
                                odd strike a cycle, restarts, round robin
-qlb_delta           14         two lanes with the 32 x 18 Baugh-Wooley multiply,
+qlb_delta           13         two lanes with the 32 x 18 Baugh-Wooley multiply,
                                shift, CDF table and interpolation, change filter
                                and delta FIFO
 qlb_cfg             3 (read)   AXI4-Lite registers, counters, interrupts,
@@ -39,7 +39,7 @@ qlb_cfg             3 (read)   AXI4-Lite registers, counters, interrupts,
 ==================  =========  ====================================================
 
 Latencies are in cycles from a unit's input to its output. From the event beat
-to the first delta, the path is 40 cycles.
+to the first delta, the path is 39 cycles.
 
 Slots and commands
 ------------------
@@ -122,7 +122,7 @@ the union and a strike is at the low rail, or when it lies below the union and
 a strike is at the high rail. A dispatch sets a strike's
 rail to none. A result sets it again only when no younger dispatch of the
 strike is in its lane, which the scheduler reads from a history of its own
-last 13 dispatches. A strike add or removal drops every result of that strike
+last 12 dispatches. A strike add or removal drops every result of that strike
 still in the lanes, and the first dispatch after an add forces its result out.
 The rail state has a fourth value for a strike not dispatched since its add,
 which gives that flag, so the scheduler keeps two rail bits and a chain bit

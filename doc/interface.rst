@@ -447,12 +447,12 @@ ladder                                              3
 best tracker                                        5
 mid and ln S                                        6
 scheduler                                           6
-delta lane and delta FIFO                           14
-total                                               40
+delta lane and delta FIFO                           13
+total                                               39
 ==================================================  ======
 
 The lanes are bound to strike parity, so a chain with E even and O odd strikes
-takes about ``37 + max(E, O)`` cycles. The host should place each chain's
+takes about ``36 + max(E, O)`` cycles. The host should place each chain's
 strikes evenly between even and odd indexes. Refreshes of different books share
 the lanes block by block in turn.
 

@@ -4,7 +4,7 @@
 module qlb_fv_delta_beat
   import qlb_pkg::*;
 #(
-    parameter int LATENCY = 13  // dispatch to FIFO push
+    parameter int LATENCY = 12  // dispatch to FIFO push
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,

@@ -17,7 +17,7 @@ module qlb_delta
 );
 
   localparam int DISPATCH_ID_W = 4;
-  localparam int OUT_STAGE = 13;  // lane results leave their filters in this cycle
+  localparam int OUT_STAGE = 12;  // lane results leave their filters in this cycle
   localparam int BEAT_W = DLT_DATA_W + DLT_USER_W;
   localparam int FIFO_CNT_W = $clog2(DLT_FIFO_DEPTH + 1);
 

@@ -31,9 +31,9 @@ module qlb_delta_lane
   localparam int PRODUCT_W = LN_W + INV_M_W;
   localparam int SHIFT_BIAS = LN_FRAC - D1_FRAC;  // the product has LN_FRAC + SH fraction bits
   localparam int MULT_STAGE = 2;
-  localparam int CDF_STAGE = 7;
-  localparam int READ_STAGE = 11;  // last-delta read, one ahead of the filter
-  localparam int FILTER_STAGE = 12;
+  localparam int CDF_STAGE = 6;
+  localparam int READ_STAGE = 10;  // last-delta read, one ahead of the filter
+  localparam int FILTER_STAGE = 11;
 
   typedef struct packed {
     strike_t                  strike;
@@ -166,8 +166,8 @@ module qlb_delta_lane
   ln_t                 ln_s_r;
   d1_t                 diff_r;
   logic [ INV_M_W-1:0] inv_m_r;
-  logic [INV_SH_W-1:0] inv_sh_r[MULT_STAGE:MULT_STAGE+3];
-  d1_t                 c_r     [MULT_STAGE:MULT_STAGE+4];
+  logic [INV_SH_W-1:0] inv_sh_r[MULT_STAGE:MULT_STAGE+2];
+  d1_t                 c_r     [MULT_STAGE:MULT_STAGE+3];
 
   always_ff @(posedge i_clk) begin
     if (i_req.valid) begin
@@ -188,14 +188,14 @@ module qlb_delta_lane
       inv_sh_r[MULT_STAGE] <= prm.inv_sh;
       c_r[MULT_STAGE]      <= prm.c;
     end
-    for (int k = MULT_STAGE + 1; k <= MULT_STAGE + 3; k++) begin
+    for (int k = MULT_STAGE + 1; k <= MULT_STAGE + 2; k++) begin
       if (valid_r[k-1]) begin
         inv_sh_r[k] <= inv_sh_r[k-1];
         c_r[k]      <= c_r[k-1];
       end
     end
-    if (valid_r[MULT_STAGE+3]) begin
-      c_r[MULT_STAGE+4] <= c_r[MULT_STAGE+3];
+    if (valid_r[MULT_STAGE+2]) begin
+      c_r[MULT_STAGE+3] <= c_r[MULT_STAGE+2];
     end
   end
 
@@ -217,10 +217,10 @@ module qlb_delta_lane
   logic signed [PRODUCT_W-1:0] shifted;
   d1_t                         q_r;
 
-  assign shifted = (product >>> SHIFT_BIAS) >>> inv_sh_r[MULT_STAGE+3];
+  assign shifted = (product >>> SHIFT_BIAS) >>> inv_sh_r[MULT_STAGE+2];
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[MULT_STAGE+3]) begin
+    if (valid_r[MULT_STAGE+2]) begin
       if (shifted[PRODUCT_W-1:D1_W-1] == {(PRODUCT_W - D1_W + 1) {shifted[PRODUCT_W-1]}}) begin
         q_r <= shifted[D1_W-1:0];
       end else begin
@@ -233,8 +233,8 @@ module qlb_delta_lane
   d1_t d1_r;
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[MULT_STAGE+4]) begin
-      d1_r <= saturate({q_r[D1_W-1], q_r} + {c_r[MULT_STAGE+4][D1_W-1], c_r[MULT_STAGE+4]});
+    if (valid_r[MULT_STAGE+3]) begin
+      d1_r <= saturate({q_r[D1_W-1], q_r} + {c_r[MULT_STAGE+3][D1_W-1], c_r[MULT_STAGE+3]});
     end
   end
 
@@ -281,7 +281,7 @@ module qlb_delta_lane
     i_req.valid |-> (i_req.strike[0] == LANE[0]))
   else $error("qlb_delta_lane: strike of the other parity");
   a_mult_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) product_valid == valid_r[MULT_STAGE+3])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) product_valid == valid_r[MULT_STAGE+2])
   else $error("qlb_delta_lane: multiplier out of step with the stage pipeline");
   a_cdf_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cdf_valid == valid_r[FILTER_STAGE])

@@ -1,4 +1,4 @@
-// Signed-by-unsigned 32 x 18 Baugh-Wooley array multiplier in three pipeline stages.
+// Signed-by-unsigned 32 x 18 Baugh-Wooley array multiplier in two pipeline stages.
 module qlb_mult_bw #(
     localparam int A_W = 32,
     localparam int B_W = 18,
@@ -52,12 +52,14 @@ module qlb_mult_bw #(
     rows[B_W] = (row_t'(1) << (P_W - 1)) | (row_t'(1) << (A_W - 1));
   end
 
-  // STAGE 1: 19 ROWS TO 6
+  // STAGE 1: 19 ROWS TO 2
   row_t l1[L1_ROWS];
   row_t l2[L2_ROWS];
   row_t l3[L3_ROWS];
-  row_t stage1_nxt[L3_ROWS];
-  row_t stage1_r[L3_ROWS];
+  row_t l4[L4_ROWS];
+  row_t l5[L5_ROWS];
+  csa_t stage1_nxt;
+  csa_t stage1_r;
   logic stage1_valid_r;
 
   always_comb begin
@@ -83,26 +85,10 @@ module qlb_mult_bw #(
       l3[2*k] = step.sum;
       l3[2*k+1] = step.carry;
     end
-    stage1_nxt = l3;
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      stage1_r <= stage1_nxt;
-    end
-  end
-
-  // STAGE 2: 6 ROWS TO 2
-  row_t l4[L4_ROWS];
-  row_t l5[L5_ROWS];
-  csa_t stage2_nxt;
-  csa_t stage2_r;
-  logic stage2_valid_r;
-
-  always_comb begin
     for (int k = 0; k < 2; k++) begin
       csa_t step;
-      step = csa(stage1_r[3*k], stage1_r[3*k+1], stage1_r[3*k+2]);
+      step = csa(l3[3*k], l3[3*k+1], l3[3*k+2]);
       l4[2*k] = step.sum;
       l4[2*k+1] = step.carry;
     end
@@ -115,19 +101,19 @@ module qlb_mult_bw #(
     end
     l5[2] = l4[3];
 
-    stage2_nxt = csa(l5[0], l5[1], l5[2]);
+    stage1_nxt = csa(l5[0], l5[1], l5[2]);
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage1_valid_r) begin
-      stage2_r <= stage2_nxt;
+    if (i_valid) begin
+      stage1_r <= stage1_nxt;
     end
   end
 
-  // STAGE 3: CARRY-PROPAGATE ADD
+  // STAGE 2: CARRY-PROPAGATE ADD
   always_ff @(posedge i_clk) begin
-    if (stage2_valid_r) begin
-      o_product <= stage2_r.sum + stage2_r.carry;
+    if (stage1_valid_r) begin
+      o_product <= stage1_r.sum + stage1_r.carry;
     end
   end
 
@@ -135,28 +121,26 @@ module qlb_mult_bw #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage1_valid_r <= 1'b0;
-      stage2_valid_r <= 1'b0;
       o_valid        <= 1'b0;
     end else begin
       stage1_valid_r <= i_valid;
-      stage2_valid_r <= stage1_valid_r;
-      o_valid        <= stage2_valid_r;
+      o_valid        <= stage1_valid_r;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_valid_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##3 o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##2 o_valid);
   a_no_extra_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
-      stage2_valid_r
+      stage1_valid_r
   ) && $past(
-      i_valid, 3
+      i_valid, 2
   ));
   a_known_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !$isunknown(
-      $past({i_a, i_b}, 3)
+      $past({i_a, i_b}, 2)
   ) |-> !$isunknown(
       o_product
   ));

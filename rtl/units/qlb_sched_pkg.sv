@@ -7,7 +7,7 @@ package qlb_sched_pkg;
   localparam int BLKQ_DEPTH = 4;  // scanned blocks waiting for the dispatcher
   localparam int PRM_GUARD = 4;  // dispatch cycles a parameter write waits behind
   localparam int CREDIT_W = $clog2(DLT_FIFO_DEPTH + 1);
-  localparam int LANE_DEPTH = 13;  // younger dispatches a lane can hold when a result returns
+  localparam int LANE_DEPTH = 12;  // younger dispatches a lane can hold when a result returns
 
   typedef logic [BLOCK_STRIKES-1:0] bmask_t;
   typedef logic signed [UNION_W-1:0] union_t;

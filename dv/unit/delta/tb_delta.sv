@@ -2,7 +2,7 @@
 module tb_delta;
   import qlb_pkg::*;
 
-  localparam int FILTER_DELAY = 12;  // dispatch cycle to the filter cycle of its results
+  localparam int FILTER_DELAY = 11;  // dispatch cycle to the filter cycle of its results
   localparam int BEAT_DELAY = 2;  // filter cycle to the first cycle its beat can be valid
   localparam int DRAIN_CYCLES = 200;
   localparam int DRAIN_LIMIT = 20000;

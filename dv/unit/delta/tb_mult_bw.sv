@@ -4,7 +4,7 @@ module tb_mult_bw;
   localparam int A_W = 32;
   localparam int B_W = 18;
   localparam int P_W = A_W + B_W;
-  localparam int LATENCY = 3;
+  localparam int LATENCY = 2;
   localparam int RANDOM_PAIRS = 200000;
 
   logic                  clk = 1'b0;

@@ -105,10 +105,10 @@ from the Python reference model.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| event beat to first delta, event inputs registered | at most 40 cycles | 40 cycles | make test (deltas, restarts, unbalanced_chain) |
-| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 167 cycles | make test (deltas, restarts) |
-| chain of 136 even and 120 odd strikes | about 173, from 37 + max(E, O) in the interface note | 175 cycles | make test (unbalanced_chain) |
-| chain of 200 even and 56 odd strikes | about 237, from 37 + max(E, O) in the interface note | 239 cycles | make test (unbalanced_chain) |
+| event beat to first delta, event inputs registered | at most 40 cycles | 39 cycles in each of the ten cases that measure it | make tb-test |
+| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 166 cycles | make tb-test (deltas, restarts) |
+| chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | 174 cycles | make tb-test (unbalanced_chain) |
+| chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | 238 cycles | make tb-test (unbalanced_chain) |
 | sustained input with no backpressure | one event every 2 cycles | o_ev_tready never fell | make test (random_books, dr1_named_commands, reconfig_load) |
 | maximum delta error, sigma*sqrt(T) >= 0.005 | at most 1.0e-4 | 3.4e-5 on the deltas received | make test |
 | maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
@@ -144,7 +144,6 @@ bound into the units, so the same properties also compile in Verilator.
 
 | Issue | Reason |
 | --- | --- |
-| The first-delta figure has no margin | It is exactly 40 cycles. The event inputs now end at flops at no latency cost, because the apply logic of ingress feeds the order table's input register. One cycle of margin needs the order table to start its RAM read from the ingress issue register. |
 | The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
 | A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
 | qlb_ladder misses 450 MHz | Alone at full size its worst setup slack is -972.7 ps (6,341 failing endpoints, `make synth SYN_TOP=qlb_ladder`). The worst paths run from the slot command decode (a slide end on a clear or removal) through the rebuild-add gate into the rebuild RAM's read address and read registers. The fix (take the drop out of the read controls and register the command decode at the ladder input) was not yet made. `qlb_ladder.sv` is also over the 600-line split guideline. |
