@@ -110,6 +110,32 @@ of a level credit to ingress. Snapshots are held while an accepted slide's
 command beat is still inside the unit, which keeps a slide's records behind
 its command record.
 
+Slide control
+-------------
+
+Four modules run the window slides of the ladder. qlb_ladder_slide decides
+each slide in the cycle of its slot and holds the per-book window state.
+qlb_ladder_phase takes the active slide through its walk, drain, fold and
+completion phases. qlb_ladder_snap sends the fold snapshots and completion
+records to the best tracker against FOLD_CREDITS credits, and qlb_ladder_guard
+leaves a slot empty when a folding side has found no free ladder cycle for the
+set number of slots.
+
+A clear or an instrument command on the active book ends the slide in the
+cycle of its slot. The active book is always pending, so the drop is decoded
+by comparing the slot's books with it. Rebuild adds and beyond counts are not
+gated by the drop. The rebuild RAM and the beyond counters forget the book in
+the drop cycle, so an add that arrives with the drop goes with the rest of the
+slide. The rebuild RAM reads at the add address through the whole build and at
+the fold address while its side folds, so its read port depends only on
+registered phase flags. A read that no add or fold asked for is never used.
+
+The best tracker samples the window flags of a slot four cycles after the
+slot's meta reaches the ladder, once the summary holds the slot's own level
+updates, and by then the next slot may already have been accepted. The flags therefore read the pending, build and
+side-done state of the book two cycles late, together with the summary as it
+is, so the flags a slot carries never include the next slot's slide or clear.
+
 Scheduler and lanes
 -------------------
 
@@ -129,8 +155,34 @@ which gives that flag, so the scheduler keeps two rail bits and a chain bit
 per strike in flops and the lanes keep nothing per strike but the last-delta
 RAM.
 
-Not built
----------
+The strike state is held block by block, with a chain bit and a two-bit state
+for each strike. The scan and the dispatcher each read the 48 bits of one block
+through a single 256-way mux. Every block also keeps its window unions for both
+banks and a copy of the upper 16 bits of its owner's ln S and of the owner's
+bank. The copy takes the book's next value in the cycle that a token loads a
+new ln S, a swap flips the bank or a command hands the block to a book. Each
+block then compares against its own copy and none selects among the books.
 
-Window slides (the rebuild RAM, the fold pass and quiet entering levels) are
-not built. A slide command is refused with status SLIDE_ARG.
+The book arbiter grants the next book with work after the last one granted. In
+the next cycle the pick takes the first eligible block of that book after its
+last pick, wrapping. A flag on each block records whether it lies after its
+book's last pick. The pick is two prefix ORs over the 256 blocks, one over the
+flagged blocks and one over all of them, and the prefix that finds the pick
+also gives the book's new flags. A host write waits for dispatches of its
+strike and bank in the last PRM_GUARD cycles. A dispatch in the write's own
+cycle is not checked, because its lane reads the parameters in the next cycle
+and sees no write from that cycle. The scan stalls while a window write is held
+at the port.
+
+Delta lanes
+-----------
+
+Each lane is a fixed pipeline of 12 registers from the dispatch to the change
+filter's output, and the delta FIFO adds one cycle. The parameter RAM is read
+in the dispatch cycle and ln S - ln K is taken on its output. The Baugh-Wooley
+multiply takes two stages (carry-save from 19 rows to 2, then the 50-bit add),
+and the shift by SH + 5 and the add of c take one stage each. The CDF takes
+five stages: magnitude, table read, span and folded base, interpolation
+multiply, and fold and round. The filter reads the last-delta RAM one stage
+ahead of its compare. The scheduler's history of LANE_DEPTH = 12 dispatches
+must equal this depth, so a change of the lane depth changes both.

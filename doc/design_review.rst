@@ -157,7 +157,7 @@ Each was turned into a directed top-level case and run on the RTL.
        newer 0.3 stands.
      - high
      - A result sets the rail only if no younger dispatch of its strike is in
-       its lane (a 13-cycle history), which replaces the per-strike flight
+       its lane (a 12-cycle history), which replaces the per-strike flight
        counts.
      - review_rail_overwrite, dr4_rail_in_flight, sched unit test
    * - An immediate bank swap rides on a late duplicate (sequence 95 after 100)

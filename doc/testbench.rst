@@ -178,6 +178,7 @@ above and prints the same per-case lines, worst figures and closing
 is missing, or older than the binary or the stimulus file, fails. Both runs use
 as many jobs as the machine has cores, and ``make tb-test`` starts the cases
 with the longest stimulus first.
+
 Soak cases
 ----------
 
@@ -192,7 +193,6 @@ level is deleted and, back to back, another order of that side is moved across
 the old best. Rarer still are five back-to-back events on one order at a best
 level, and ten adds whose IDs share both candidate sets, so that they fill both
 sets and reach the CAM, followed by changes to each of them.
-the old best.
 
 The host actions are:
 
@@ -270,25 +270,12 @@ interface note makes its outcome independent of timing:
 * An L line is written only for a refresh in which every strike of the chain
   changes, so the first dispatch gives the first delta. It bounds the first
   delta by 40 cycles and the last by 170, because a chain spread over sparse
-  blocks can take longer than 37 + max(E, O).
+  blocks can take longer than 36 + max(E, O).
 
 ``soak_slides`` keeps every slot that starts or ends a slide back to back with
 the slot before it. The other three leave 40 idle cycles before such a slot,
-which also drains the input FIFO, because the beat just before it shows the
-window state of the slot after it (a listed known issue), and they would
-otherwise fail on that alone.
-* A slide is waited for, oldest first, once it has had 7,000 events of traffic
-  (4,500 in ``soak_slides``). A slide queued behind k others gets the limit of
-  (k + 1) times 140,000 cycles.
-* Feed f counts its sequences from f · 2^32 + 1, because the delta checker
-  keys stamps and latency by sequence alone.
-* An L line bounds the first delta by 40 cycles and the last by 170. A chain
-  spread over sparse blocks can take longer than 37 + max(E, O).
+which also drains the input FIFO.
 
-``soak_slides`` keeps every slot that starts or ends a slide back to back with
-the slot before it. The other three leave 3 idle cycles before such a slot,
-because the beat just before it shows the window state of the slot after it
-(a listed known issue), and they would otherwise fail on that alone.
 Deliberate test bugs
 --------------------
 

@@ -110,12 +110,14 @@ def main():
         print(f"no cases in {args.cases}, coverage FAILED")
         return 1
     known = run_cases.read_known(args.known)
+    # Longest stimulus first, so that the long cases do not start last
+    order = sorted(names, key=lambda name: -(args.cases / f"{name}.stim").stat().st_size)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = {name: pool.submit(run_cases.run_case, args.binary, args.cases.resolve(), logs,
                                   name, [*args.plusargs,
                                          f"+verilator+coverage+file+{data / name}.dat"],
                                   args.timeout)
-                for name in names}
+                for name in order}
     merged_cases, failed = [], []
     for name in names:
         ok, first, log = runs[name].result()

@@ -1,7 +1,6 @@
 import random
 
 from gen_cases import SETTLE, chain, near_sources, same_set_ids, unsub_filler
-from gen_cases import SETTLE, chain, near_sources, unsub_filler
 from gen_slide_cases import SLIDE_LIMIT, Orders, SlideCase
 from host import (BCMD_DONE, BCMD_SHIFT, BOUND, CTRL, GUARD, IRQ_ENABLE, IRQ_STATUS, PRM_STATE, PRM_STRIKE,
                   PRM_WRITE, SCMD_DONE, SCMD_TARGET, SLIDE_CNT, SLIDE_STATUS, STALE, STATUS, book_cnt, book_state,
@@ -11,7 +10,6 @@ from qlb_model import ASK, BCMD_DEPTH, BCMD_REMOVE, BCMD_SLIDE, BID, BLOCK_STRIK
 DRAIN = 100  # calm cycles after which an applied command has surely left its FIFO
 YOUNG = 150  # calm cycles after its slot in which a slide cannot have completed
 SLIDE_EVENTS = 3000  # events of traffic a slide gets before the case waits for it
-SLIDE_EVENTS = 7000  # events of traffic a slide gets before the case waits for it
 
 
 # CASE WRITER WITH COMMAND ACCOUNTING
@@ -132,15 +130,6 @@ class SoakCase(SlideCase):
             self.backpressure(100, 100)
         self.idle(SETTLE)
 
-    def wait_all(self, book):
-        """Waits for the slides accepted up to the book's own, in the order they are built."""
-        target = self.model.books[book].slide
-        for slide in list(self.model.slides):
-            limit = self.slide_limit[slide]
-            self.wait_slide(slide.book, limit)
-            if slide is target:
-                break
-
 
 # ONE BOOK OF TRADING
 
@@ -222,7 +211,6 @@ class Desk:
         weights = {'add': 6 if count < 60 else 1 if count > 300 else 3, 'resize': 2, 'move': 2,
                    'delete': 3 if count > 300 else 2, 'execute': 1.5, 'cross': 0.3, 'repeat': 0.05,
                    'collide': 0.01}
-                   'delete': 3 if count > 300 else 2, 'execute': 1.5, 'cross': 0.3}
         kind = rng.choices(list(weights), list(weights.values()))[0]
         if kind != 'add' and count > 4:
             if kind == 'cross' and self.cross(gap):
@@ -347,8 +335,6 @@ class Day:
             if step in planned:
                 planned[step]()
             if 'calm' not in exclude and step % 2000 == 1999:
-        for step in range(steps):
-            if 'calm' not in exclude and step % 1500 == 1499:
                 self.calm()
             if rng.random() < 0.012:
                 action = rng.choices(names, [self.weights[n] for n in names])[0]
@@ -361,8 +347,6 @@ class Day:
                     self.rebind(desk)
             # Unbound books still get a few events, which are dropped as UNSUB but carry their feed's commands.
             rng.choices(self.desks, [4 if d.bound() else 1 for d in self.desks])[0].step(gap=1)
-            desks = [d for d in self.desks if d.bound()] or self.desks
-            rng.choice(desks).step(gap=1)
 
     def stroll(self):
         """Waits for every slide that has had its traffic, oldest first."""
@@ -395,7 +379,6 @@ class Day:
         ending = rng.random() < self.end_rate
         if not ending and (self.left < self.slide_events or len(case.model.slides) >= self.running):
             return
-        case, rng = self.case, self.rng
         desks = [d for d in self.desks if d.bound() and d.state.slide is None
                  and not any(c['book'] == d.book for c in case.model.bcmd[d.feed])]
         if not desks:
@@ -413,11 +396,6 @@ class Day:
         prefer = up if case.counts.get('pushed up', 0) <= case.counts.get('pushed down', 0) else down
         shift = rng.choice(prefer or choices)
         case.bump('pushed up' if shift > 0 else 'pushed down')
-        choices = [64 * k for k in range(1, min(room_up, 16) + 1)]
-        choices += [-64 * k for k in range(1, min(room_down, 16, base // 64) + 1)]
-        if not choices:
-            return
-        shift = rng.choice(choices)
         seq = case.book_command(desk.feed, lambda s: case.slide(desk.feed, desk.book, shift, seq=s), rng.randint(1, 8))
         if seq is None:
             return
@@ -425,9 +403,6 @@ class Day:
         if ending:
             self.end_soon.append(desk)
         if rng.random() < 0.4:
-        if rng.random() < 0.4:
-            self.end_soon.append(desk)
-        elif rng.random() < 0.5:
             # A second slide named a few slots later meets the first while its walk has hardly started.
             again = rng.choice(choices)
             if case.book_command(desk.feed, lambda s: case.slide(desk.feed, desk.book, again, seq=s),
@@ -647,7 +622,6 @@ class Day:
         case.write(PRM_STRIKE, k)
         # The interface note gives the owner fields only for an owned block.
         case.read(PRM_STATE, 0xFFFFFFFF if case.model.block_owner[k // BLOCK_STRIKES] is not None else 0xFFFFFE0F)
-        case.read(PRM_STATE)
         if not case.model.slides:
             case.read(SLIDE_STATUS, 0x1FFFF)
             case.read(SLIDE_CNT)
@@ -663,10 +637,6 @@ class Day:
             case.write(CTRL, 0x100)
             case.bump('counter clear')
         if rng.random() < self.resync_rate:
-        if rng.random() < 0.3 and not case.model.slides:
-            case.write(CTRL, 0x100)
-            case.bump('counter clear')
-        if rng.random() < 0.4:
             self.resync()
         case.rate_check(True)
         case.bump('calm')
@@ -693,7 +663,6 @@ class Day:
         record = case.pending.get(desk.book)
         # Only a refresh in which every strike changes has its first delta in the first dispatch.
         if not record or not record.get('exact') or set(record['emitted']) != desk.state.chain:
-        if not record or not record.get('exact') or not record['emitted']:
             case.idle(SETTLE)
             return
         even = len([k for k in desk.state.chain if k % 2 == 0])
@@ -726,7 +695,6 @@ class Day:
 # CASES
 
 def open_day(name, seed, layout, chains, pool, weights, places=None, slot_gap=40):
-def open_day(name, seed, layout, chains, pool, weights, places=None, slot_gap=3):
     """layout holds (feed, book, instr, base), chains the strikes of some books."""
     rng = random.Random(seed)
     case = SoakCase(name, rng)
@@ -767,7 +735,6 @@ SLIDE_HEAVY = {'slide': 8, 'gap': 0.3, 'old': 0.3, 'unsub': 0.5, 'error': 0.3, '
 RECONFIG_HEAVY = {'slide': 1, 'gap': 1.5, 'old': 1, 'unsub': 1, 'error': 1.5, 'clear': 0.3, 'rebind': 0.3,
                   'swap': 3, 'strike_add': 3, 'strike_remove': 2, 'pressure': 1.5, 'glance': 0.5, 'calm': 1}
 FEED_HEAVY = {'slide': 1, 'gap': 2, 'old': 2, 'unsub': 2, 'error': 1, 'clear': 1, 'rebind': 1.5, 'swap': 1,
-FEED_HEAVY = {'slide': 2, 'gap': 2, 'old': 2, 'unsub': 2, 'error': 1, 'clear': 1, 'rebind': 1.5, 'swap': 1,
               'strike_add': 1, 'strike_remove': 0.5, 'pressure': 1, 'glance': 1, 'calm': 1.2}
 
 
@@ -778,9 +745,6 @@ def case_soak_day():
                          range(256, 384), EVERY_ACTION)
     day.slide_events = 3500
     day.trade(5000)
-    case, day = open_day('soak_day', 80211, layout, {0: range(0, 32), 2: range(32, 64), 4: range(64, 80)},
-                         range(256, 384), EVERY_ACTION)
-    day.trade(5500)
     return close_day(case, day, ['slide up', 'slide down', 'swap', 'strike add', 'strike remove', 'gap',
                                  'pressure'])
 
@@ -791,8 +755,6 @@ def case_soak_slides():
                          SLIDE_HEAVY, [35, 30, 30, 5], slot_gap=1)
     day.slides, day.end_rate, day.running = 8, 0.6, 2
     day.trade(5000)
-    day.slide_events = 4500
-    day.trade(6000)
     return close_day(case, day, ['slide up', 'slide down', 'slide queued', 'slide twice', 'book command status 4',
                                  'clear in slide', 'remove in slide'])
 
@@ -802,9 +764,6 @@ def case_soak_reconfig():
     case, day = open_day('soak_reconfig', 2718, layout, {0: range(0, 32), 1: range(64, 96), 2: range(128, 160)},
                          range(512, 768), RECONFIG_HEAVY)
     day.trade(4000)
-    case, day = open_day('soak_reconfig', 2718, layout, {0: range(0, 64), 1: range(64, 128), 2: range(128, 192)},
-                         range(512, 768), RECONFIG_HEAVY)
-    day.trade(4500)
     return close_day(case, day, ['swap', 'strike add', 'strike remove', 'owner refused', 'gap', 'error', 'pressure',
                                  'latency'])
 
@@ -816,7 +775,6 @@ def case_soak_feeds():
                                                        7: range(48, 64)}, range(256, 320), FEED_HEAVY)
     day.resync_rate = 0.8
     day.trade(3500)
-    day.trade(4500)
     return close_day(case, day, ['gap', 'old', 'unsub', 'resync', 'rebind', 'remove', 'slide up'])
 
 

@@ -2,7 +2,7 @@
 module tb_sched;
   import qlb_pkg::*;
 
-  localparam int LANE_LAT = 13;  // dispatch seen to result driven, as in qlb_delta
+  localparam int LANE_LAT = 12;  // dispatch seen to result driven, as in qlb_delta
   localparam int CREDIT_LAT = 16;  // dispatch to credit return when the consumer is ready
   localparam int HIST = 8;  // snapshots kept for the dispatch check
   localparam int CHAIN_BLOCKS = (NUM_BLOCKS >= 32) ? 16 : 1;
