@@ -93,7 +93,6 @@ it. CI therefore builds the testbench once and runs each case once, and
 | make capacity | order-table capacity measured by the model |
 | make accuracy | fixed-point delta against SciPy's norm.cdf over random draws, in the model |
 | make formal | SymbiYosys proofs (outside CI) |
-| make synth | ASAP7 synthesis and pre-placement timing (outside CI) |
 | make mutants | deliberate test bugs, each applied to its own copy of the RTL and run against the top-level cases (outside CI) |
 | make synth | ASAP7 synthesis bottom-up (each unit alone, then the top with the units as black boxes) and pre-placement timing of the whole block (outside CI); `SYN_TOP=<unit>` runs one unit |
 
@@ -114,12 +113,11 @@ from the Python reference model.
 | maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
-| RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (656 of 667), branches 96.1% (998 of 1,038) | make coverage |
+| RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (675 of 686), branches 95.8% (1,015 of 1,060) | make coverage |
 | deliberate test bugs killed by the top-level cases, of 25 in the mutant table | every survivor gets a test or is shown equivalent | 2 killed, 1 survived, 0 invalid, 22 without a result yet | make mutants |
-| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 612.8 ps (order table), 639.0 ps (mid and log), 775.8 ps (best), 927.3 ps (ingress with its issue register), 1,317.7 ps (cfg), 652.1 ps (ladder fold engine), -972.7 ps (ladder) | make synth SYN_TOP=<unit> |
-| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), -224.4 ps (ladder), scheduler not finished | make synth SYN_TOP=<unit> |
-| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | no figure, the scheduler run did not finish | make synth |
-| per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765), qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 109.5 ps (ladder, -224.4 ps before its timing changes), 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg); scheduler: no figure, ABC does not finish | make synth SYN_TOP=<unit> |
+| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | no figure, the scheduler's unit run does not finish | make synth |
+| per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765) before the block owner copies, which add 4,352; qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots for 171 folds | make test (slide_guard) |
@@ -146,12 +144,14 @@ bound into the units, so the same properties also compile in Verilator.
 | --- | --- |
 | The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
 | A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
-| qlb_ladder misses 450 MHz | Alone at full size its worst setup slack is -972.7 ps (6,341 failing endpoints, `make synth SYN_TOP=qlb_ladder`). The worst paths run from the slot command decode (a slide end on a clear or removal) through the rebuild-add gate into the rebuild RAM's read address and read registers. The fix (take the drop out of the read controls and register the command decode at the ladder input) was not yet made. `qlb_ladder.sv` is also over the 600-line split guideline. |
-| Full-size synthesis has no block figure yet | `make synth` synthesizes the eight units side by side and the top with the units as black boxes, then times the joined netlist. Seven units and the top were synthesized and timed on the current RTL, but the scheduler run was stopped after 82 minutes in ABC on qlb_sched_scan, so the block has no timing figure. See `syn/README.rst`. |
+| Full-size synthesis has no block figure and the scheduler no timing figure | `make synth` synthesizes the eight units side by side and the top with the units as black boxes, then times the joined netlist. Seven units and the top are synthesized and timed on the final RTL, and the seven units meet 450 MHz alone. The scheduler's unit run does not finish: on the earlier RTL ABC ran 82 minutes on qlb_sched_scan, and on the final RTL over 30 minutes on qlb_sched_cand with the speed script and over 20 with the area script. This is the second attempt at the scheduler, so it is listed with no figure. See `syn/README.rst`. |
+| A side's window flag can trail its last fold by two cycles | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. Those slots are still ahead of the completion record, where the interface note allows a waiting side. |
+| Corners that no directed test forces | A slide dropped in the cycle of a rebuild add was hit 5 times in the small ladder unit test and never at full size. The drop and arm decode rely on the active and the oldest waiting book being pending, which assertions check in simulation only. A scheduler host write no longer checks a dispatch in its own cycle, because the lane reads its parameters a cycle later, and no test aims at that cycle. The soak generator assumes a slide cannot finish within 150 cycles of its slot and a command leaves its FIFO within 100 idle cycles. |
 | Formal harnesses are cut down | The level proof assumes no slide commands and no rebuild adds, and the order-table commit proof holds slide requests idle, because neither harness models the walk. The bank proof does not follow the parameter values. See `formal/README.rst`. |
 | Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | The order-table unit test does not see where a build starts after a clear ended the one before | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
-| CI takes longer than ten minutes on two cores | `make ci` now builds the top-level testbench once and runs each case once, and the order-table unit test takes 278 CPU seconds for both builds and all runs, where its full-size build alone took over 224 before (`make unit-order_table`). The steps measured so far still add up to over 1,700 CPU seconds, more than 14 minutes on two cores. In a clean clone on the shared 8-core machine (`time bash .ci/run`), lint and elaboration took 77 CPU seconds, the ingress, delta and ladder unit tests and `make cases` 738, the best and scheduler unit tests at least 388, and one top-level testbench build at least 298 when the run was stopped, so no wall time is given. CPU times on that machine varied by up to 40% with its load. The largest single compile is the scheduler's next state, one 8,192-bit expression that Verilator emits as one C++ function of about 137,000 lines, which no split option can break up. |
+| CI takes longer than ten minutes | A clean clone of the final tree ran `bash .ci/run` in 1,252 s (about 21 minutes) on the 8-core machine while unit syntheses shared it, and closed with 46 passed, 0 failed. `make ci` builds the top-level testbench once, with coverage counters, and runs each case once. The order-table unit test runs its full-size parts side by side and takes 278 CPU seconds for both builds and all runs (`make unit-order_table`). On two cores the run will take longer, because the unit tests, the case generation and the testbench build together take over 1,700 CPU seconds. |
 | No four-state or gate-level simulation | Verilator is two-state, so the testbench's X checks cannot fire. Icarus was not run on RTL or on a netlist. |
-| Mutants and place and route | `make mutants` and `make pnr` are not written. |
+| The mutant table is not the one the requirements ask for, and its run is unfinished | The table holds 25 one-line faults placed by reading the RTL, not 30 on lines drawn with shuf, half in control logic. One run of `make mutants` gave results for three: two killed and one survivor, `cfg_irq_clear` (an IRQ_STATUS clear wins over a set in the same cycle). It is not equivalent, and no case lands the clear in the cycle of a set, so it is a testbench weakness. The other 22 have no result, because each full-size testbench build took about 25 minutes on a shared machine. See "Deliberate test bugs" in the testbench note. |
+| Place and route | `make pnr` is not written. |
 | Full-size elaboration is outside CI | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
