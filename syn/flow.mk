@@ -13,10 +13,14 @@ SYN_UNITS  := qlb_ingress qlb_order_table qlb_ladder qlb_best qlb_mid_log qlb_sc
 RESULTS = $(SYN_HOME)/results/asap7/$(1)/base
 REPORTS = $(SYN_HOME)/reports/asap7/$(1)/base
 LOGS    = $(SYN_HOME)/logs/asap7/$(1)/base
+# The scheduler is mapped with the flow's area script. With the speed script ABC
+# ran over 30 minutes on its candidate module (256 blocks of union compares)
+# without finishing, and the area script maps that module in about 25 minutes.
+ABC_AREA_UNITS := qlb_sched
 # The flow's Yosys rule makes the netlist and its SDC as two targets, so under
 # -j it would run twice at once. Each flow call therefore runs serially.
 FLOW    = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) \
-          DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(SYN_CORES)
+          DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(SYN_CORES) $(if $(filter $(ABC_AREA_UNITS),$(1)),ABC_AREA=1)
 WC_LIBS = $(shell $(call FLOW,qlb_top) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//')
 
 RTL_FILES := $(addprefix rtl/,$(filter %.sv %.v,$(shell cat rtl/qlb.f))) rtl/asap7/qlb_ram_asap7.sv

@@ -115,7 +115,7 @@ from the Python reference model.
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (675 of 686), branches 95.8% (1,015 of 1,060) | make coverage |
 | deliberate test bugs killed by the top-level cases, of 25 in the mutant table | every survivor gets a test or is shown equivalent | 2 killed, 1 survived, 0 invalid, 22 without a result yet | make mutants |
-| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 109.5 ps (ladder, -224.4 ps before its timing changes), 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg); scheduler: no figure, ABC does not finish | make synth SYN_TOP=<unit> |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 109.5 ps (ladder, -224.4 ps before its timing changes), 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), 457.6 ps (scheduler, mapped with the flow's area script) | make synth SYN_TOP=<unit> |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | no figure, the scheduler's unit run does not finish | make synth |
 | per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765) before the block owner copies, which add 4,352; qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
@@ -144,7 +144,7 @@ bound into the units, so the same properties also compile in Verilator.
 | --- | --- |
 | The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
 | A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
-| Full-size synthesis has no block figure and the scheduler no timing figure | `make synth` synthesizes the eight units side by side and the top with the units as black boxes, then times the joined netlist. Seven units and the top are synthesized and timed on the final RTL, and the seven units meet 450 MHz alone. The scheduler's unit run does not finish: on the earlier RTL ABC ran 82 minutes on qlb_sched_scan, and on the final RTL over 30 minutes on qlb_sched_cand with the speed script and over 20 with the area script. This is the second attempt at the scheduler, so it is listed with no figure. See `syn/README.rst`. |
+| The scheduler is mapped with the flow's area script | With the speed script ABC ran over 30 minutes on qlb_sched_cand without finishing, and on the earlier RTL 82 minutes on qlb_sched_scan. The area script maps the unit in 50 minutes and it meets 450 MHz alone with 457.6 ps (`make synth SYN_TOP=qlb_sched`), but its figure is not from the same mapping as the other units. Splitting the candidate logic into smaller modules would let the speed script finish. See `syn/README.rst`. |
 | A side's window flag can trail its last fold by two cycles | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. Those slots are still ahead of the completion record, where the interface note allows a waiting side. |
 | Corners that no directed test forces | A slide dropped in the cycle of a rebuild add was hit 5 times in the small ladder unit test and never at full size. The drop and arm decode rely on the active and the oldest waiting book being pending, which assertions check in simulation only. A scheduler host write no longer checks a dispatch in its own cycle, because the lane reads its parameters a cycle later, and no test aims at that cycle. The soak generator assumes a slide cannot finish within 150 cycles of its slot and a command leaves its FIFO within 100 idle cycles. |
 | Formal harnesses are cut down | The level proof assumes no slide commands and no rebuild adds, and the order-table commit proof holds slide requests idle, because neither harness models the walk. The bank proof does not follow the parameter values. See `formal/README.rst`. |
