@@ -116,7 +116,7 @@ from the Python reference model.
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (675 of 686), branches 95.8% (1,015 of 1,060) | make coverage |
 | deliberate test bugs killed by the top-level cases, of 25 in the mutant table | every survivor gets a test or is shown equivalent | 2 killed, 1 survived, 0 invalid, 22 without a result yet | make mutants |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 109.5 ps (ladder, -224.4 ps before its timing changes), 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), 457.6 ps (scheduler, mapped with the flow's area script) | make synth SYN_TOP=<unit> |
-| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | no figure, the scheduler's unit run does not finish | make synth |
+| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 109.5 ps (1,515,214 cells, 2,538 RAM macros, no failing endpoint; worst path inside the ladder, worst between units 857.3 ps from cfg to the scheduler) | make synth |
 | per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765) before the block owner copies, which add 4,352; qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
