@@ -63,7 +63,7 @@ module qlb_ladder_side
   side_rd_t                     c1_rd_r;  // valid until the classification says otherwise
   logic         [  NUM_FWD-1:0] c1_level_hit_r;
   logic         [  NUM_FWD-1:0] c1_leaf_hit_r;
-  logic                         c1_partial_r;
+  leaf_t                        c1_partial_word_r;  // partial flags of the block read
 
   op_t                          c2_op_r;
   level_t                       c2_level_r;
@@ -135,11 +135,24 @@ module qlb_ladder_side
 
   assign block_stage = {block_clear_r, i_block_clear};
 
+  // PARTIAL FLAG READ
+  // The block's word of partial flags is taken here and its bit in c1. A fold's
+  // position arrives late from the pick, and its block comes from a register,
+  // so the position stays out of the 4,096-way select.
+  leaf_t c0_partial_word;
+
+  always_comb begin
+    c0_partial_word = '0;
+    if (i_rd.book == i_partial_book) begin
+      c0_partial_word = i_partial[addr0.tick.block*LEAF_BITS+:LEAF_BITS];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    c1_rd_r        <= i_rd;
-    c1_level_hit_r <= c0_level_hit;
-    c1_leaf_hit_r  <= c0_leaf_hit;
-    c1_partial_r   <= (i_rd.book == i_partial_book) && i_partial[addr0.tick];
+    c1_rd_r           <= i_rd;
+    c1_level_hit_r    <= c0_level_hit;
+    c1_leaf_hit_r     <= c0_leaf_hit;
+    c1_partial_word_r <= c0_partial_word;
     if (!i_rst_n) begin
       c1_rd_r.valid <= 1'b0;
     end
@@ -197,7 +210,7 @@ module qlb_ladder_side
       c1_partial = !cleared_since[FWD_DONE];
     end else begin
       c1_level   = level_rd;
-      c1_partial = c1_partial_r && !cleared_since[NUM_FWD-1];
+      c1_partial = c1_partial_word_r[addr1.tick.pos] && !cleared_since[NUM_FWD-1];
     end
   end
 
