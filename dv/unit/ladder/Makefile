@@ -3,10 +3,11 @@ ROOT   := $(abspath ../../..)
 BUILD  ?= $(ROOT)/build/ladder
 SEED   ?= 1
 CYCLES ?= 200000
+BUILD_JOBS ?= 2
 
 # Unwritten RAM words and flops start random, so nothing passes by reading zeros
 VERILATOR_SIM := verilator --binary --timing --assert --x-assign unique --x-initial unique \
-                 --build-jobs 4 --unroll-count 1 -Wno-lint -Wno-style \
+                 --build-jobs $(BUILD_JOBS) --unroll-count 1 -Wno-lint -Wno-style \
                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 SIM_ARGS := +verilator+rand+reset+2 +seed=$(SEED) +cycles=$(CYCLES)
 RTL := $(ROOT)/rtl/pkg/qlb_pkg.sv $(ROOT)/rtl/common/qlb_ram_1r1w.sv \
