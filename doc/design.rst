@@ -95,6 +95,23 @@ sees exactly the occupancy after its update and results land 3 cycles later in
 update order. The beat and token of a slot therefore carry the bests after that
 slot even while the next slot's updates arrive.
 
+Each side runs its ops through a four-stage read-modify-write pipeline. An op
+reads its level and leaf words in c0, is classified in c1, adds in c2 and
+writes back in c3, one op a cycle. The three ops ahead of a read have not yet
+written their words when it returns, so c1 takes the words of the ops two and
+three ahead from the c3 and c4 registers, and c2 takes the word of the op just
+ahead from the c3 register. A leaf word is forwarded only if no clear of its
+block landed in between.
+
+A level written during a slide holds a signed partial sum, which the fold
+engine marks in a bitmap of the side's 4,096 ticks. The side reads that flag in
+two steps. In c0 it takes the 64-bit flag word of the op's block, and in c1 it
+selects the op's bit from the registered tick. A fold's block index comes from
+a register, but its position within the block comes late from the fold pick,
+which depends on the quiet op in c1. The split keeps that position out of the
+4,096-way select. The word is sampled in the cycle of the RAM read, so the op
+sees the same flags and no cycle is added.
+
 During a slide the ladder sends fold and summary-word updates on a second port,
 in the same cycle as an event op of the other side, so each side has its own
 search pipeline and leaf copy. Bests are kept as offsets from the window base.

@@ -136,9 +136,9 @@ module qlb_ladder_side
   assign block_stage = {block_clear_r, i_block_clear};
 
   // PARTIAL FLAG READ
-  // The block's word of partial flags is taken here and its bit in c1. A fold's
-  // position arrives late from the pick, and its block comes from a register,
-  // so the position stays out of the 4,096-way select.
+  // Only the block index selects a flag word here, and c1 picks the bit from the
+  // registered tick. A fold's position comes late from the fold pick, while its
+  // block comes from a register.
   leaf_t c0_partial_word;
 
   always_comb begin
