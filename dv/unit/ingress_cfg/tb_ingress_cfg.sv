@@ -1286,6 +1286,8 @@ module tb_ingress_cfg;
     rd_bcmd_done(32'h8000_00D3);
     rd(R_IRQ_STATUS, 32'h0000_0060, 32'h0000_0060);  // BCMD_DONE, and CMD_REJECT from the slide
 
+    irq_clear_meets_set();
+
     step(20);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     $finish;
@@ -1297,5 +1299,56 @@ module tb_ingress_cfg;
     $display("%0d passed, %0d failed", n_pass, n_fail + 1);
     $finish;
   end
+
+  // IRQ CLEAR MEETS A SET
+  // The set is timed on the register file's write strobe, because the ports
+  // do not show in which cycle an AXI4-Lite write takes effect.
+  localparam int SOURCE_SLIDE = 0, SOURCE_SCMD = 1;
+
+  task automatic pulse_irq_source(int source);
+    if (source == SOURCE_SLIDE) slide_done = 1'b1;
+    else scmd_done = '{valid: 1'b1, tag: 8'h5A, status: CMD_ST_OK};
+    @(negedge clk);
+    slide_done = 1'b0;
+    scmd_done  = '0;
+  endtask
+
+  task automatic clear_against_set(logic [31:0] clear, int source, int delay);
+    fork
+      wr(R_IRQ_STATUS, clear);
+      begin
+        @(negedge clk);
+        while (!(u_cfg.write_go && (u_cfg.aw_addr_r == 14'(R_IRQ_STATUS >> 2)))) @(negedge clk);
+        repeat (delay) @(negedge clk);
+        pulse_irq_source(source);
+      end
+    join
+    step(2);
+  endtask
+
+  task automatic irq_clear_meets_set();
+    wr(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    wr(R_IRQ_ENABLE, 32'h0000_0180);
+    rd(R_IRQ_STATUS, 32'h0);
+    check("irq low before the collisions", 64'(irq), 64'd0);
+
+    clear_against_set(32'h0000_0100, SOURCE_SLIDE, 0);
+    rd(R_IRQ_STATUS, 32'h0000_0100);
+    check("irq kept by a set in the clear cycle", 64'(irq), 64'd1);
+    wr(R_IRQ_STATUS, 32'h0000_0100);
+    step(2);
+    rd(R_IRQ_STATUS, 32'h0);
+    check("irq low after a clear alone", 64'(irq), 64'd0);
+
+    clear_against_set(32'h0000_01FF, SOURCE_SCMD, 0);
+    rd(R_IRQ_STATUS, 32'h0000_0080);
+    check("irq kept by SCMD_DONE in the clear cycle", 64'(irq), 64'd1);
+    wr(R_IRQ_STATUS, 32'h0000_01FF);
+
+    clear_against_set(32'h0000_01FF, SOURCE_SLIDE, 1);
+    rd(R_IRQ_STATUS, 32'h0000_0100);
+    wr(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    wr(R_IRQ_ENABLE, 32'h0);
+  endtask
 
 endmodule
