@@ -16,7 +16,8 @@ verilator "${flags[@]}" -o tb_mult_bw --Mdir obj_mult --top-module tb_mult_bw \
   "$root/rtl/units/qlb_mult_bw.sv" "$root/dv/unit/delta/tb_mult_bw.sv" > build_mult.log
 ./obj_mult/tb_mult_bw | grep -E "passed|FAIL"
 
-for size in full small; do
+# UNIT_SIZES picks the builds, for example small alone
+for size in ${UNIT_SIZES:-full small}; do
   defines=()
   strikes=4096 books=16 block=16 dispatches=20000
   if [ "$size" = small ]; then

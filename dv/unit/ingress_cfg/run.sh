@@ -5,7 +5,8 @@ OUT=${1:-build/ingress_cfg}
 RTL="rtl/pkg/qlb_pkg.sv rtl/common/qlb_fifo.sv rtl/units/qlb_ingress.sv rtl/units/qlb_cfg.sv"
 TB=dv/unit/ingress_cfg/tb_ingress_cfg.sv
 rc=0
-for build in full small; do
+# UNIT_SIZES picks the builds, for example small alone
+for build in ${UNIT_SIZES:-full small}; do
   def=""
   [ "$build" = small ] && def="-DQLB_SMALL"
   dir=$OUT/tb_$build

@@ -15,8 +15,10 @@ TB=dv/unit/order_table/tb_order_table.sv
 OPT="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # BUILD
+# UNIT_SIZES picks the builds, for example small alone
+sizes=${UNIT_SIZES:-full small}
 pids=()
-for build in full small; do
+for build in $sizes; do
   def=""
   [ "$build" = small ] && def="-DQLB_SMALL"
   dir=$OUT/tb_$build
@@ -27,7 +29,7 @@ for build in full small; do
   pids+=($!)
 done
 rc=0
-for build in full small; do
+for build in $sizes; do
   if ! wait "${pids[0]}"; then
     echo "build failed ($build), see $OUT/tb_$build/build.log"
     tail -20 "$OUT/tb_$build/build.log"
@@ -40,7 +42,9 @@ done
 # RUN
 # The full size runs its three parts side by side, each from reset with its
 # own checks. The small size runs them in one sequence.
-runs="full:events full:slides full:full_walk small:all"
+runs=""
+[[ " $sizes " == *" full "* ]] && runs="full:events full:slides full:full_walk"
+[[ " $sizes " == *" small "* ]] && runs="$runs small:all"
 pids=()
 for run in $runs; do
   build=${run%:*}

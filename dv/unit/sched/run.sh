@@ -10,7 +10,8 @@ RTL="rtl/pkg/qlb_pkg.sv rtl/common/qlb_fifo.sv rtl/common/qlb_ram_1r1w.sv
   rtl/units/qlb_sched_disp.sv rtl/units/qlb_sched.sv"
 TB=dv/unit/sched/tb_sched.sv
 rc=0
-for build in full small; do
+# UNIT_SIZES picks the builds, for example small alone
+for build in ${UNIT_SIZES:-full small}; do
   def=""
   [ "$build" = small ] && def="-DQLB_SMALL"
   dir=$OUT/tb_$build
