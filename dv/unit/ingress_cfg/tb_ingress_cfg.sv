@@ -1287,6 +1287,7 @@ module tb_ingress_cfg;
     rd(R_IRQ_STATUS, 32'h0000_0060, 32'h0000_0060);  // BCMD_DONE, and CMD_REJECT from the slide
 
     irq_clear_meets_set();
+    stale_read_back();
 
     step(20);
     $display("%0d passed, %0d failed", n_pass, n_fail);
@@ -1349,6 +1350,25 @@ module tb_ingress_cfg;
     rd(R_IRQ_STATUS, 32'h0000_0100);
     wr(R_IRQ_STATUS, 32'hFFFF_FFFF);
     wr(R_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // STALE READ BACK
+  // Both patterns are read, so STALE is seen to differ from BOUND at least once
+  task automatic stale_read_back();
+    book_vec_t pattern[2];
+    pattern[0] = '1;
+    pattern[1] = book_vec_t'(32'h0000_5A5A);
+    foreach (pattern[i]) begin
+      @(negedge clk);
+      stale = pattern[i];
+      step(2);
+      rd(R_STALE, 32'(pattern[i]));
+    end
+    @(negedge clk);
+    stale = '0;
+    step(2);
+    rd(R_STALE, 32'h0);
+    wr(R_IRQ_STATUS, 32'hFFFF_FFFF);
   endtask
 
 endmodule
