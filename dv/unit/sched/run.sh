@@ -23,4 +23,5 @@ for build in ${UNIT_SIZES:-full small}; do
   "$dir/tb" | tee "$dir/run.log" | grep -v '^- ' || true
   grep -q ' 0 failed' "$dir/run.log" || rc=1
 done
+dv/unit/sched/run_pick.sh "$OUT/pick" || rc=1
 exit $rc

@@ -1,0 +1,21 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/../../.."
+OUT=${1:-build/sched_pick}
+RTL="rtl/pkg/qlb_pkg.sv rtl/units/qlb_sched_pkg.sv rtl/units/qlb_sched_pick.sv"
+TB=dv/unit/sched/tb_sched_pick.sv
+rc=0
+for build in ${UNIT_SIZES:-full small}; do
+  def=""
+  [ "$build" = small ] && def="-DQLB_SMALL"
+  dir=$OUT/tb_$build
+  mkdir -p "$dir"
+  verilator --binary --timing --assert --timescale 1ns/1ps -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -Wno-fatal -Wno-lint -Wno-style $def -Mdir "$dir" --top-module tb_sched_pick -o tb $RTL $TB >"$dir/build.log" 2>&1 \
+    || { echo "build failed ($build), see $dir/build.log"; tail -20 "$dir/build.log"; exit 1; }
+  echo "== pick $build"
+  "$dir/tb" +seed=1 >"$dir/run.log" 2>&1 || rc=1
+  grep -v '^- ' "$dir/run.log" || true
+  grep -q ' 0 failed' "$dir/run.log" || rc=1
+done
+exit $rc
