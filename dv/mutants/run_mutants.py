@@ -10,18 +10,20 @@ import sys
 import time
 from pathlib import Path
 
-COLUMNS = ["id", "file", "line", "logic", "test", "old", "new", "disposition", "note"]
+COLUMNS = ["id", "file", "line", "drawn", "logic", "test", "old", "new", "disposition", "note"]
 
 # Unit folder, how to run one size, and the binaries a finished build leaves
-SCRIPT_UNITS = {"ingress_cfg", "order_table", "sched", "delta"}
+SCRIPTS = {"ingress_cfg": ("ingress_cfg", "run.sh"), "order_table": ("order_table", "run.sh"),
+           "sched": ("sched", "run.sh"), "sched_pick": ("sched", "run_pick.sh"), "delta": ("delta", "run.sh")}
 MAKE_TARGETS = {"ladder": ("ladder", "run_{size}"), "best": ("best", "run_best_{size}"),
                 "mid_log": ("best", "run_mid_{size}")}
 BINARIES = {"ingress_cfg": ["tb_{size}/tb"], "order_table": ["tb_{size}/tb"], "sched": ["tb_{size}/tb"],
+            "sched_pick": ["tb_{size}/tb"],
             "delta": ["obj_mult/tb_mult_bw", "obj_{size}/tb_delta"], "ladder": ["{size}/tb", "{size}/tb_slide"],
             "best": ["best_{size}/tb"], "mid_log": ["mid_{size}/tb"]}
 
 # Longer tests start first
-WEIGHTS = {"order_table": 4, "ladder": 3, "delta": 2, "sched": 2}
+WEIGHTS = {"best": 5, "ladder": 5, "order_table": 4, "delta": 3, "sched": 3, "ingress_cfg": 2}
 
 
 def read_table(path):
@@ -50,7 +52,7 @@ def read_table(path):
 
 def make_tree(root, tree, row):
     unit = row["test"].split("/")[0]
-    folder = MAKE_TARGETS[unit][0] if unit in MAKE_TARGETS else unit
+    folder = MAKE_TARGETS[unit][0] if unit in MAKE_TARGETS else SCRIPTS[unit][0]
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(root / "rtl", tree / "rtl")
     shutil.copytree(root / "dv/unit" / folder, tree / "dv/unit" / folder)
@@ -63,11 +65,15 @@ def make_tree(root, tree, row):
 def run_test(tree, test, cpus, limit):
     unit, size = test.split("/")
     out = tree / "out"
-    if unit in SCRIPT_UNITS:
-        command = [str(tree / "dv/unit" / unit / "run.sh"), str(out)]
+    binaries = [out / name.format(size=size) for name in BINARIES[unit]]
+    if unit in SCRIPTS:
+        folder, script = SCRIPTS[unit]
+        commands = [[str(tree / "dv/unit" / folder / script), str(out)]]
     else:
+        # Binaries named as goals, so make keeps them and a build error shows apart from a failing run
         folder, target = MAKE_TARGETS[unit]
-        command = ["make", "-C", str(tree / "dv/unit" / folder), target.format(size=size), f"BUILD={out}"]
+        make = ["make", "-C", str(tree / "dv/unit" / folder), f"BUILD={out}"]
+        commands = [make + [str(path) for path in binaries], make + [target.format(size=size)]]
     env = dict(os.environ, UNIT_SIZES=size)
 
     # One CPU per mutant, so the scripts' own job counts come to one
@@ -75,20 +81,23 @@ def run_test(tree, test, cpus, limit):
     start = time.time()
     try:
         with open(tree / "test.log", "w") as log:
-            proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env,
-                                    start_new_session=True,
-                                    preexec_fn=lambda: os.sched_setaffinity(0, {cpu}))
-            try:
-                code = proc.wait(timeout=limit)
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                code = None
+            for command in commands:
+                proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env,
+                                        start_new_session=True,
+                                        preexec_fn=lambda: os.sched_setaffinity(0, {cpu}))
+                try:
+                    code = proc.wait(timeout=max(1.0, limit - (time.time() - start)))
+                except subprocess.TimeoutExpired:
+                    os.killpg(proc.pid, signal.SIGKILL)
+                    proc.wait()
+                    code = None
+                if code != 0:
+                    break
     finally:
         cpus.put(cpu)
     seconds = time.time() - start
 
-    built = all((out / name.format(size=size)).exists() for name in BINARIES[unit])
+    built = all(path.exists() for path in binaries)
     if code is None:
         return "error", seconds, "time-out"
     if not built:
