@@ -26,13 +26,17 @@ $(BUILD)/%/tb: $(RTL) tb_qlb_ladder.sv tb.f
 	  tb_qlb_ladder.sv
 
 $(BUILD)/%/tb_slide: $(RTL) tb_qlb_ladder_slide.sv tb.f
-	mkdir -p $(BUILD)/$*_slide
+	mkdir -p $(BUILD)/$* $(BUILD)/$*_slide
 	$(VERILATOR_SIM) $(define_$*) -Mdir $(BUILD)/$*_slide --top-module tb_qlb_ladder_slide \
 	  -o ../$*/tb_slide -F tb.f tb_qlb_ladder_slide.sv
 
 run_%: $(BUILD)/%/tb $(BUILD)/%/tb_slide
 	$< $(SIM_ARGS)
 	$(BUILD)/$*/tb_slide +verilator+rand+reset+2 +seed=$(SEED)
+
+# The slide test alone
+run_slide_%: $(BUILD)/%/tb_slide
+	$< +verilator+rand+reset+2 +seed=$(SEED)
 
 lint:
 	for define in "" -DQLB_SMALL; do \
