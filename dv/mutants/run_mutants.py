@@ -15,15 +15,17 @@ COLUMNS = ["id", "file", "line", "drawn", "logic", "test", "old", "new", "dispos
 # Unit folder, how to run one size, and the binaries a finished build leaves
 SCRIPTS = {"ingress_cfg": ("ingress_cfg", "run.sh"), "order_table": ("order_table", "run.sh"),
            "sched": ("sched", "run.sh"), "sched_pick": ("sched", "run_pick.sh"), "delta": ("delta", "run.sh")}
-MAKE_TARGETS = {"ladder": ("ladder", "run_{size}"), "best": ("best", "run_best_{size}"),
+MAKE_TARGETS = {"ladder": ("ladder", "run_{size}"), "ladder_slide": ("ladder", "run_slide_{size}"),
+                "best": ("best", "run_best_{size}"),
                 "mid_log": ("best", "run_mid_{size}")}
 BINARIES = {"ingress_cfg": ["tb_{size}/tb"], "order_table": ["tb_{size}/tb"], "sched": ["tb_{size}/tb"],
             "sched_pick": ["tb_{size}/tb"],
             "delta": ["obj_mult/tb_mult_bw", "obj_{size}/tb_delta"], "ladder": ["{size}/tb", "{size}/tb_slide"],
+            "ladder_slide": ["{size}/tb_slide"],
             "best": ["best_{size}/tb"], "mid_log": ["mid_{size}/tb"]}
 
 # Longer tests start first
-WEIGHTS = {"best": 5, "ladder": 5, "order_table": 4, "delta": 3, "sched": 3, "ingress_cfg": 2}
+WEIGHTS = {"ladder_slide": 6, "best": 5, "ladder": 5, "order_table": 4, "delta": 3, "sched": 3, "ingress_cfg": 2}
 
 
 def read_table(path):
