@@ -279,70 +279,177 @@ which also drains the input FIFO.
 Deliberate test bugs
 --------------------
 
-We measure how well the top-level cases find bugs by planting deliberate test
-bugs (mutants) in copies of the RTL. Each one is a single slip of the kind a
-reviewer could miss, such as an off-by-one in a range compare, a dropped
-forward or a flag taken from the wrong condition, and each changes what the
-design does, not only an assertion. The product RTL is never edited and has no
-switch for any of them.
+We measure how well the unit testbenches find bugs with deliberate test bugs
+(mutants). Each one is a one-line fault of the kind an engineer makes, such as
+a wrong operator, constant, condition or index, or a dropped term, and it is
+applied to a copy of the RTL. The product RTL is never edited and has no switch
+for any of them. ``dv/mutants/mutants.tsv`` holds one mutant a row.
 
-``make mutants`` (outside CI) reads ``dv/mutants/mutants.tsv``, which holds one
-mutant a line: its name, unit, file, the cases to run (``all`` or a named
-subset with its reason), the exact original text, its replacement and a
-one-line description. For each mutant the runner:
+===========  ==================================================================
+Column       Content
+===========  ==================================================================
+id           name of the mutant
+file         file under ``rtl/units``
+line         line of the fault when it was drawn
+drawn        position of the line in the draw, or ``placed``
+logic        ``control`` or ``data``
+test         unit test that must catch it, as unit and size
+old, new     the exact text and its replacement, with ``\n`` between lines
+disposition  ``kill``, or ``waived`` with its reason
+note         what the fault does, or why it is waived
+===========  ==================================================================
 
-* copies ``rtl/`` to ``build/mutants/<name>/rtl`` and replaces the original
-  text, which must occur exactly once in the file;
-* lints the copy with the Verilator command of ``make lint`` on the full build;
-* builds the top-level testbench against the copy's ``qlb.f`` with the flags of
-  ``make tb-build``;
-* runs the cases, shortest first, and stops at the first one that fails.
+Drawing the lines
+~~~~~~~~~~~~~~~~~
 
-Before that, every case is run on the unchanged RTL with the ``tb-build``
-binary, and a case that fails there stops the run with an error. The times of
-this run order the cases and set their wall-clock limits.
+The lines were drawn once, on commit 86e1df7, with this command in
+``rtl/units``::
 
-A mutant is killed when a case fails by a mismatch, an assertion or the cycle
-watchdog. It survives when every case passes. It is invalid when the original
-text does not occur exactly once, when the copy does not lint or build, or when
-a case passes its wall-clock limit (five times its time on the unchanged RTL,
-and at least 300 s) and no other case fails. A build error or a time-out is
-never counted as a kill. The runner writes ``build/mutants/results.md`` with a
-summary line, and keeps each result in the mutant's folder, where it is reused
-while the row, the RTL, the testbench and the cases are unchanged.
-``MUT_ONLY=name,name`` runs a subset of the table, and ``make mutants-report``
-writes the results table from the kept results without running anything.
+    export LC_ALL=C
+    files=$(ls qlb_*.sv | grep -v -e '_pkg\.sv$' -e '^qlb_ln_table\.sv$' -e '^qlb_cdf_table\.sv$')
+    grep -n '' $files | shuf -n 200 \
+      --random-source=<(openssl enc -aes-256-ctr -pass pass:4242 -nosalt </dev/zero 2>/dev/null)
 
-The table holds 25 mutants over every unit. One run of ``make mutants`` on seed
-1 gave results for three of them, listed below. Twelve in all passed the lint
-step, and none failed it. A fourth, ``sched_win_edge`` (the dirty rule leaves
-ln S equal to the window top outside the window), had passed 37 of the 41 cases
-when the run was stopped, with the four longest still running, so it has no
-result. The other 21 have none either, because each build of the full-size
-testbench took about 25 minutes on a shared machine and a build was started
-only while 8 GB of memory was free. The run keeps its results, so a later
-``make mutants`` continues from where this one stopped.
+The seed is 4242. Packages and the two generated tables are left out, and
+``rtl/units`` holds no RAM model. We give shuf an AES stream because it draws
+a skewed sample from a constant stream such as ``yes 4242``. With that stream
+55 of the 200 lines came from ``qlb_best.sv``, the first file.
 
-==================  ===========  ============================================  ========  =====================
-Mutant              Unit         Bug                                           Result    Killing case
-==================  ===========  ============================================  ========  =====================
-ing_cmd_late        ingress      named book command applied one event late     killed    dr3_clear_after_add
-ot_epoch_live       order_table  liveness ignores the book epoch               killed    dr3_clear_after_add
-cfg_irq_clear       cfg          IRQ_STATUS clear wins over a set in the       survived
-                                 same cycle
-==================  ===========  ============================================  ========  =====================
+The drawn lines are taken in order by these rules:
 
-``ot_epoch_live`` was caught by the ladder's order-count assertion (a level's
-count went below zero) before any output mismatch.
+* A line that holds no logic is passed over. These are comments, blank lines,
+  begin, end and else lines, declarations of ports, parameters, signals, types
+  and functions without a value, always headers, preprocessor lines, instance
+  headers, named connections of a plain signal or field, assertions, and logic
+  that feeds only an assertion. Every other line holds logic, including reset
+  values, case items and localparams with a value.
+* A line taken is classed as control (valid and ready, credits, hazard and
+  forwarding selects, state machines, counters, sequence and error checks,
+  arbitration, resets and register decode) or data path.
+* A data-path line is taken only while fewer than 15 are in, and lines are
+  taken until 30 are in, so at least 15 are control.
+
+The 30 lines are the logic lines among the first 97 drawn. 16 are control and
+14 data path, so the data-path limit was never reached. Where the drawn line is
+not unique in its file, the old text also holds the lines next to it and the
+fault stays on the drawn line. One further row, ``cfg_irq_clear``, was placed
+by reading the RTL and is marked ``placed``. It replaces the earlier table of
+25 placed faults, which was run against the top-level cases.
+
+A fault that does not build or runs into the time-out is replaced by another
+fault on the same line. None had to be.
+
+Running them
+~~~~~~~~~~~~
+
+``make mutants`` (outside CI) runs the table with ``MUT_JOBS`` tests side by
+side (4 by default), and ``MUT_ONLY=id,id`` runs a subset. For each test named
+in the table it first builds and runs that test on an unchanged copy. A test
+that fails there fails the run, and its mutants are not started. Every other
+mutant gets its own tree under ``build/mutants/<id>`` with a copy of ``rtl/``
+and of its unit testbench folder, and its old text replaced. The runner stops
+before building anything if an old text does not occur exactly once in its
+file.
+
+The unit's own run script or Makefile builds and runs the test in that tree.
+``UNIT_SIZES`` tells a run script which sizes to build (both by default). Every
+test is pinned to one CPU, so the job counts of the scripts share that CPU.
+
+=========  ===================================================================
+Result     Meaning
+=========  ===================================================================
+killed     the test built and then failed, by a mismatch, an assertion or the
+           testbench's own cycle watchdog
+survived   the test built and passed
+error      the build failed, or the run passed its wall-clock limit of four
+           times the baseline plus 120 s
+=========  ===================================================================
+
+A build error or a time-out is never counted as a kill. ``make mutants`` prints
+one line per mutant and a closing line, and writes ``build/mutants/results.tsv``.
+It fails when a mutant is not killed, unless the mutant is waived and survived.
+At most two mutants may be waived, each with its reason in the table.
+
+Results
+~~~~~~~
+
+``make mutants MUT_JOBS=3`` ran the 31 mutants and 9 baselines to the end in
+917 s of wall time on the shared 8-core machine. It closed with 30 killed, 1
+survived (waived) and 0 errors, so the run passed. Each mutant built and ran
+in 14 s to 127 s on one CPU.
+
+===================  ================  ====  ======  =======  =================  ================  =========================  ========
+Mutant               File              Line  Drawn   Logic    Test               Result            Seen as                    Time (s)
+===================  ================  ====  ======  =======  =================  ================  =========================  ========
+ot_stale_all         qlb_order_table   619   2       data     order_table/small  killed            mismatch                   61
+pick_prefix_or       qlb_sched_pick    88    4       control  sched_pick/full    killed            mismatch                   14
+search_leaf_write    qlb_best_search   84    6       data     best/small         killed            mismatch                   104
+search_reverse_top   qlb_best_search   34    9       data     best/small         killed            assertion a_leaf_occupied  80
+sched_prm_bank       qlb_sched         320   14      control  sched/small        killed            mismatch                   56
+ot_add_id            qlb_order_table   446   16      data     order_table/small  killed            mismatch                   58
+slide_older_row      qlb_ladder_slide  209   22      control  ladder_slide/full  killed            assertion a_oldest_unique  103
+slide_started_reset  qlb_ladder_slide  198   23      control  ladder/small       survived, waived                             86
+ot_modify_qty        qlb_order_table   399   24      control  order_table/small  killed            mismatch                   61
+msb_any_and          qlb_best_msb      28    28      data     best/small         killed            mismatch                   99
+side_c3_price        qlb_ladder_side   328   30      data     ladder/small       killed            mismatch                   78
+best_first_stage     qlb_best          188   31      control  best/small         killed            mismatch                   92
+cfg_count_index      qlb_cfg           439   34      control  ingress_cfg/small  killed            mismatch                   67
+slide_leave_mask     qlb_ladder_slide  314   36      data     ladder/small       killed            mismatch                   76
+ing_bcmd_empty       qlb_ingress       263   46      control  ingress_cfg/small  killed            mismatch                   41
+mid_sum_reset        qlb_mid_log       46    50      control  mid_log/small      killed            no output                  15
+cfg_sat_increment    qlb_cfg           448   52      control  ingress_cfg/small  killed            mismatch                   40
+phase_skip_fold      qlb_ladder_phase  106   53      control  ladder/small       killed            mismatch                   80
+ladder_front_side    qlb_ladder        208   57      control  ladder/small       killed            assertion a_empty          87
+best_event_default   qlb_best          342   58      data     best/small         killed            mismatch                   127
+side_addr2_price     qlb_ladder_side   112   60      data     ladder/small       killed            mismatch                   77
+strike_block_early   qlb_sched_strike  181   61      control  sched/small        killed            mismatch                   68
+best_fold_feed       qlb_best          450   69      data     best/small         killed            mismatch                   88
+ot_execute_label     qlb_order_table   415   71      control  order_table/small  killed            mismatch                   54
+mid_seg_high         qlb_mid_log       183   75      data     mid_log/small      killed            mismatch                   33
+cfg_scmd_done_addr   qlb_cfg           74    81      data     ingress_cfg/small  killed            mismatch                   60
+strike_alive         qlb_sched_strike  78    82      control  sched/small        killed            mismatch                   57
+ladder_clear_valid   qlb_ladder        147   90      control  ladder/small       killed            mismatch                   79
+cfg_stale_read       qlb_cfg           647   95      data     ingress_cfg/small  killed            mismatch                   41
+lane_prm_index       qlb_delta_lane    134   97      data     delta/small        killed            mismatch                   63
+cfg_irq_clear        qlb_cfg           558   placed  control  ingress_cfg/small  killed            mismatch                   42
+===================  ================  ====  ======  =======  =================  ================  =========================  ========
+
+``Seen as`` is the first failure in the test log. A mismatch is a failed check
+of the testbench against its model or an expected register value, and no output
+means that the stimulus never gave a result.
 
 Weaknesses
 ~~~~~~~~~~
 
-``cfg_irq_clear`` is not equivalent, because a set that meets the clear is
-lost, so a later read of ``IRQ_STATUS`` differs, and so does ``o_irq`` if the
-bit is enabled. All 41 cases passed on it. The cases write ``IRQ_STATUS`` only
-between bursts of events, and the model gives no cycle timing, so they meet the
-collision only by chance. A test would have to land the write-one-to-clear in
-the cycle that a count or command report sets the same bit, with no later set,
-and read the bit back. That needs a known event-to-count latency at the top
-level, or a unit test of ``qlb_cfg`` that pulses a count in the write cycle.
+Three mutants survived their first run, and each showed a gap in a unit test
+that now has a check of its own.
+
+* ``cfg_irq_clear`` (a write-one-to-clear of IRQ_STATUS wins over a set in the
+  same cycle) survived every top-level case in the earlier run. The interface
+  note says that a set in the cycle of the clear leaves the bit set, but no
+  test landed a set in that cycle. The ingress and cfg test now times a
+  SLIDE_DONE and an SCMD_DONE pulse on the register file's write strobe and
+  checks IRQ_STATUS and ``o_irq`` after each. It also checks that a set one
+  cycle after the clear is kept.
+* ``cfg_stale_read`` (a read of STALE returns BOUND) survived the small ingress
+  and cfg test, which read STALE only while it equalled BOUND. The test now
+  reads STALE back with two patterns, and at least one of them differs from
+  BOUND on either size.
+* ``pick_prefix_or`` (the round-robin prefix OR keeps only its last shift)
+  survived the small scheduler test. With the two books of the small build the
+  fault only delays a grant by a cycle. ``tb_sched_pick`` now checks the book
+  and block order of ``qlb_sched_pick`` against its own round-robin model on
+  both sizes, and ``dv/unit/sched/run.sh`` runs it. The full size catches the
+  fault.
+
+``slide_older_row`` (an accepted slide clears its column of the age matrix
+instead of its row) survived the small ladder test too. It needs three slides
+waiting at once, which two books cannot give, so its test is the full-size
+slide test, where the ladder's ``a_oldest_unique`` assertion fires.
+
+``slide_started_reset`` is waived. The started flags are read only through
+``pending_r & ~started_r``, and the accept that sets a book's pending bit
+clears its started bit in the same cycle, so the reset value never reaches an
+output. eqy on the small build proves 374 of its 375 partitions and fails on
+``started_r`` itself, because the registers differ after reset and the
+equivalence holds only through that invariant.

@@ -38,10 +38,10 @@ def read_table(path):
             sys.exit(f"{path}:{number}: expected {len(COLUMNS)} fields")
         for key in ("old", "new"):
             row[key] = row[key].replace("\\n", "\n").replace("\\t", "\t")
-        if row["disposition"] not in ("kill", "waived", "equivalent"):
+        if row["disposition"] not in ("kill", "waived"):
             sys.exit(f"{path}:{number}: unknown disposition {row['disposition']}")
-        if row["disposition"] != "kill" and row["note"] in ("", "-"):
-            sys.exit(f"{path}:{number}: a waived or equivalent mutant needs its reason")
+        if row["disposition"] == "waived" and row["note"] in ("", "-"):
+            sys.exit(f"{path}:{number}: a waived mutant needs its reason")
         if row["test"].split("/")[0] not in BINARIES:
             sys.exit(f"{path}:{number}: unknown test {row['test']}")
         rows.append(row)
@@ -78,7 +78,7 @@ def run_test(tree, test, cpus, limit):
         commands = [make + [str(path) for path in binaries], make + [target.format(size=size)]]
     env = dict(os.environ, UNIT_SIZES=size)
 
-    # One CPU per mutant, so the scripts' own job counts come to one
+    # One CPU per test, shared by the jobs its script starts
     cpu = cpus.get()
     start = time.time()
     try:
