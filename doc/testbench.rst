@@ -376,7 +376,10 @@ Results
 ``make mutants MUT_JOBS=3`` ran the 31 mutants and 9 baselines to the end in
 917 s of wall time on the shared 8-core machine. It closed with 30 killed, 1
 survived (waived) and 0 errors, so the run passed. Each mutant built and ran
-in 14 s to 127 s on one CPU.
+in 14 s to 127 s on one CPU, and the builds take most of that time.
+``make mutants`` at the default of 4 jobs gave the same results in 716 s, which
+is above the 10-minute target. Other work kept the load average of the machine
+above 20 during both runs.
 
 ===================  ================  ====  ======  =======  =================  ================  =========================  ========
 Mutant               File              Line  Drawn   Logic    Test               Result            Seen as                    Time (s)
