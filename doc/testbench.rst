@@ -167,8 +167,10 @@ Test and coverage runs
 when its binary exits with code 0 and prints ``RESULT PASS`` with the case
 name. ``make coverage`` builds the same sources with the same Verilator flags
 and adds ``--coverage-line``, which adds line and branch counters to the
-generated code and leaves the design and the testbench as they are. Every
-assertion and every check of the expected files therefore runs in both builds.
+generated code and leaves the design and the testbench as they are. It also
+adds ``--coverage-user``, which counts the cover properties of the test plan
+below. Every assertion and every check of the expected files therefore runs in
+both builds.
 
 ``make ci`` builds only the coverage testbench and runs each case once on it.
 The run keeps the exit code of each case beside its log in

@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -54,15 +55,60 @@ def read_exclusions(path):
 
 
 def read_points(path):
-    # Keys and values of a point are separated by \x01 and \x02.
+    # Keys and values of a point are separated by \x01 and \x02. Only the
+    # header comment and point lines are expected.
     points = []
-    for text in path.read_text(errors="replace").splitlines():
-        if not text.startswith("C '"):
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
             continue
         body, _, count = text[3:].rpartition("' ")
+        if not text.startswith("C '") or not count.isdigit():
+            raise SystemExit(f"{path}:{number}: unparsed line, coverage FAILED")
         keys = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
         points.append((keys, int(count)))
     return points
+
+
+def read_cover_known(path):
+    if not path.exists():
+        raise SystemExit(f"{path} not found, coverage FAILED")
+    known = {}
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        name, _, reason = text.partition(" ")
+        if not reason.strip():
+            raise SystemExit(f"{path}:{number}: expected 'cover point reason'")
+        known[name] = {"where": f"{path.name}:{number}", "reason": reason.strip()}
+    return known
+
+
+# Labels of the checker source, so that a cover point the build lost is missed
+def cover_names(path):
+    names, continued, label = [], False, ""
+    for text in path.read_text().splitlines():
+        inside, continued = continued or text.lstrip().startswith("`define"), text.endswith("\\")
+        if inside:
+            continue
+        match = (re.match(r"\s*`QLB_COVER\((\w+),", text)
+                 or re.match(r"\s*(\w+)\s*:\s*cover property", text))
+        if match:
+            names.append(match.group(1))
+        elif label and re.match(r"\s*cover property", text):
+            names.append(label)
+        label = (re.fullmatch(r"\s*(\w+)\s*:\s*", text) or [None, ""])[1]
+    return names
+
+
+def user_points(path, source):
+    counts = {}
+    for keys, count in read_points(path):
+        if keys.get("t") != "user" or pathlib.Path(keys.get("f", "")).resolve() != source:
+            continue
+        name = keys.get("o", "")
+        counts[name] = counts.get(name, 0) + count
+    return counts
 
 
 def percent(hit, total):
@@ -81,7 +127,7 @@ def inside(rule, line, regions):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Line and branch coverage of the RTL.")
+    parser = argparse.ArgumentParser(description="Line and branch coverage of the RTL and the cover points.")
     parser.add_argument("--binary", type=pathlib.Path, required=True)
     parser.add_argument("--cases", type=pathlib.Path, required=True)
     parser.add_argument("--known", type=pathlib.Path, required=True)
@@ -91,10 +137,18 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--cover", type=pathlib.Path, required=True)
+    parser.add_argument("--cover-known", type=pathlib.Path, required=True)
     parser.add_argument("plusargs", nargs="*")
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclude)
+    cover_known = read_cover_known(args.cover_known)
+    cover_source = args.cover.resolve()
+    planned = cover_names(cover_source)
+    if not planned:
+        print(f"no cover points in {args.cover}, coverage FAILED")
+        return 1
     rtl = args.rtl.resolve()
     root = rtl.parent
     data = args.build / "data"
@@ -193,8 +247,43 @@ def main():
             out.write(f"{name}:{line} {kind} {comment} {scope}\n")
     print(f"uncovered points in {args.build / 'uncovered.txt'}, annotated sources in {annotated}")
 
+    # COVER POINTS
+    totals = user_points(merged, cover_source)
+    reached = {name: 0 for name in totals}
+    for dat in merged_cases:
+        for name, count in user_points(dat, cover_source).items():
+            reached[name] = reached.get(name, 0) + (count > 0)
+    print()
+    print(f"{'cover point':34} {'hits':>10} {'cases':>6}  status")
+    cover_failed = []
+    for name in planned:
+        if name not in totals:
+            print(f"{name:34} {'-':>10} {'-':>6}  not in the coverage data")
+            cover_failed.append(name)
+        elif totals[name]:
+            note = "  (hit, its cover_known entry can go)" if name in cover_known else ""
+            print(f"{name:34} {totals[name]:>10} {reached[name]:>6}  hit{note}")
+        elif name in cover_known:
+            print(f"{name:34} {0:>10} {0:>6}  known: {cover_known[name]['reason']}")
+        else:
+            print(f"{name:34} {0:>10} {0:>6}  MISSED")
+            cover_failed.append(name)
+    hit = sum(1 for name in planned if totals.get(name))
+    print(f"{len(planned)} cover points, {hit} hit, "
+          f"{sum(1 for name in planned if name in cover_known and not totals.get(name))} known misses")
+
     # VERDICT
     status = 0
+    for name, entry in cover_known.items():
+        if name not in planned:
+            print(f"{entry['where']} names no cover point, coverage FAILED")
+            status = 1
+    for name in sorted(set(totals) - set(planned)):
+        print(f"cover point {name} is in the data but not in {args.cover.name}, coverage FAILED")
+        status = 1
+    if cover_failed:
+        print(f"{len(cover_failed)} cover points not hit or not in the data, coverage FAILED")
+        status = 1
     for rule in rules:
         if not rule["used"]:
             print(f"exclusion {rule['where']} matches no point, coverage FAILED")
