@@ -2223,9 +2223,10 @@ def build(make):
 def main():
     import multiprocessing
 
+    import gen_cover_cases
     import gen_slide_cases
     import gen_soak_cases
-    makers = CASES + gen_slide_cases.SLIDE_CASES + gen_soak_cases.SOAK_CASES
+    makers = CASES + gen_slide_cases.SLIDE_CASES + gen_soak_cases.SOAK_CASES + gen_cover_cases.COVER_CASES
     # Cases are independent and seeded on their own, so they are built in parallel
     with multiprocessing.Pool() as pool:
         for line in pool.imap(build, makers):
