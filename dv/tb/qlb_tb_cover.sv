@@ -2,73 +2,76 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module qlb_tb_cover
   import qlb_pkg::*;
-(
-    input logic                                  i_clk,
-    input logic                                  i_rst_n,
+#(
+    parameter int LVL_COUNT_W = $clog2(LVL_FIFO_DEPTH + FOLD_CREDITS + 1),
+    parameter int BASE_W = PRICE_W - LEAF_W  // window base in leaf words
+) (
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
     // PORTS
-    input logic                                  i_ev_tvalid,
-    input logic                                  i_lvl_tvalid,
-    input logic                                  i_lvl_tready,
-    input logic        [       LVL_DATA_W-1:0]   i_lvl_tdata,
-    input logic        [       LVL_USER_W-1:0]   i_lvl_tuser,
-    input logic                                  i_dlt_tvalid,
-    input logic                                  i_dlt_tready,
+    input logic                                      i_ev_tvalid,
+    input logic                                      i_lvl_tvalid,
+    input logic                                      i_lvl_tready,
+    input logic        [ LVL_DATA_W-1:0]             i_lvl_tdata,
+    input logic        [ LVL_USER_W-1:0]             i_lvl_tuser,
+    input logic                                      i_dlt_tvalid,
+    input logic                                      i_dlt_tready,
     // INGRESS
-    input slot_t                                 i_slot,
-    input cnt_evt_t                              i_cnt_feed,
-    input logic                                  i_hold_take,
-    input logic                                  i_cand_valid,
+    input slot_t                                     i_slot,
+    input cnt_evt_t                                  i_cnt_feed,
+    input logic                                      i_hold_take,
+    input logic                                      i_cand_valid,
     // ORDER TABLE
-    input logic                                  i_ot_c_event,
-    input logic        [                  1:0]   i_ot_c_patch,
-    input logic        [                  1:0]   i_ot_c_fwd_new,
-    input logic        [                  1:0]   i_ot_c_fwd_old,
-    input logic                                  i_ot_x_event,
-    input logic                                  i_ot_acts,
-    input slot_t                                 i_ot_x_slot,
-    input logic                                  i_ot_found,
-    input logic                                  i_ot_cam_hit,
-    input logic                                  i_ot_cam_add,
-    input logic                                  i_ot_cam_update,
-    input logic                                  i_ot_set_free,
-    input logic                                  i_ot_do_place,
-    input logic                                  i_ot_do_remove,
-    input logic                                  i_ot_err_valid,
-    input cnt_code_e                             i_ot_err_code,
-    input price_t                                i_ot_old_price,
+    input logic                                      i_ot_c_event,
+    input logic        [            1:0]             i_ot_c_patch,
+    input logic        [            1:0]             i_ot_c_fwd_new,
+    input logic        [            1:0]             i_ot_c_fwd_old,
+    input logic                                      i_ot_x_event,
+    input logic                                      i_ot_acts,
+    input slot_t                                     i_ot_x_slot,
+    input logic                                      i_ot_found,
+    input logic                                      i_ot_cam_hit,
+    input logic                                      i_ot_cam_add,
+    input logic                                      i_ot_cam_update,
+    input logic                                      i_ot_set_free,
+    input logic                                      i_ot_do_place,
+    input logic                                      i_ot_do_remove,
+    input logic                                      i_ot_err_valid,
+    input cnt_code_e                                 i_ot_err_code,
+    input price_t                                    i_ot_old_price,
     // LADDER
-    input logic        [                  1:0]   i_ld_c1_valid,
-    input logic        [1:0][             2:0]   i_ld_fwd_level,
-    input logic                                  i_sl_cmd,
-    input logic                                  i_sl_accept,
-    input cmd_status_e                           i_sl_status,
-    input bcmd_apply_t                           i_sl_bcmd,
-    input book_vec_t                             i_sl_end,
-    input slot_meta_t                            i_sl_meta,
-    input logic        [NUM_BOOKS-1:0][PRICE_W-LEAF_W-1:0] i_sl_base,
-    input book_vec_t                             i_slide_pending,
+    input logic        [            1:0]             i_ld_c1_valid,
+    input logic        [            1:0][       2:0] i_ld_fwd_level,
+    input logic                                      i_sl_cmd,
+    input logic                                      i_sl_accept,
+    input cmd_status_e                               i_sl_status,
+    input bcmd_apply_t                               i_sl_bcmd,
+    input book_vec_t                                 i_sl_end,
+    input slot_meta_t                                i_sl_meta,
+    input logic        [  NUM_BOOKS-1:0][BASE_W-1:0] i_sl_base,
+    input book_vec_t                                 i_slide_pending,
     // BEST AND MID
-    input logic        [$clog2(LVL_FIFO_DEPTH+FOLD_CREDITS+1)-1:0] i_lvl_fifo_count,
-    input book_token_t                           i_book_token,
+    input logic        [LVL_COUNT_W-1:0]             i_lvl_fifo_count,
+    input book_token_t                               i_book_token,
     // SCHEDULER
-    input mid_token_t                            i_sch_token,
-    input logic                                  i_sch_apply_valid,
-    input scmd_t                                 i_sch_apply,
-    input cmd_status_e                           i_sch_apply_status,
-    input book_vec_t                             i_sch_ln_load,
-    input book_vec_t                             i_sch_restart,
-    input ln_t         [        NUM_BOOKS-1:0]   i_sch_ln_s,
-    input seq_t        [        NUM_BOOKS-1:0]   i_sch_stamp,
-    input dispatch_t                             i_dispatch,
+    input mid_token_t                                i_sch_token,
+    input logic                                      i_sch_apply_valid,
+    input scmd_t                                     i_sch_apply,
+    input cmd_status_e                               i_sch_apply_status,
+    input book_vec_t                                 i_sch_ln_load,
+    input book_vec_t                                 i_sch_restart,
+    input ln_t         [  NUM_BOOKS-1:0]             i_sch_ln_s,
+    input seq_t        [  NUM_BOOKS-1:0]             i_sch_stamp,
+    input dispatch_t                                 i_dispatch,
     // DELTA
-    input logic                                  i_dlt_fifo_full
+    input logic                                      i_dlt_fifo_full
 );
 
   typedef longint unsigned cycle_t;
 
   localparam cycle_t REFRESH_GAP = 8;  // cycles between dispatches of a running refresh
   localparam cycle_t LANE_CYCLES = 12;  // dispatch to result in a delta lane
-  localparam logic [PRICE_W+1:0] EDGE_TICKS = (PRICE_W + 2)'(LEAF_BITS);  // distance that counts as the window edge
+  localparam logic [PRICE_W+1:0] EDGE_TICKS = (PRICE_W + 2)'(LEAF_BITS);  // near a window edge
 
   function automatic logic better(side_e side, price_t a, price_t b);
     return (side == SIDE_BID) ? (a > b) : (a < b);
@@ -87,11 +90,11 @@ module qlb_tb_cover
   end
 
   // LEVEL BEATS
-  lvl_user_t user;
+  lvl_user_t       user;
   lvl_rec_t  [1:0] record;
-  logic      beat;
-  book_t     beat_book;
-  logic      event_beat;
+  logic            beat;
+  book_t           beat_book;
+  logic            event_beat;
 
   assign user      = lvl_user_t'(i_lvl_tuser);
   assign record[0] = lvl_rec_t'(i_lvl_tdata[LVL_REC_W-1:0]);
@@ -109,37 +112,38 @@ module qlb_tb_cover
   end
 
   // Book state as the last beat of each book showed it
-  logic      [NUM_BOOKS-1:0]                 seen_r;
-  logic      [NUM_BOOKS-1:0][NUM_FLAGS-1:0]  flags_r;
-  price_t    [NUM_BOOKS-1:0][1:0]            best_r;
-  seq_t      [NUM_BOOKS-1:0]                 seq_r;
-  logic      [NUM_BOOKS-1:0][1:0]            feed_r;
-  logic      [NUM_BOOKS-1:0][1:0]            emptied_r;  // the last beat emptied the best
-  logic      [NUM_BOOKS-1:0][1:0]            deleted_r;  // with its only record
-  price_t    [NUM_BOOKS-1:0][1:0]            after_r;  // best after that beat
-  logic      [NUM_BOOKS-1:0][1:0]            after_empty_r;
+  logic   [NUM_BOOKS-1:0]                seen_r;
+  logic   [NUM_BOOKS-1:0][NUM_FLAGS-1:0] flags_r;
+  price_t [NUM_BOOKS-1:0][          1:0] best_r;
+  seq_t   [NUM_BOOKS-1:0]                seq_r;
+  logic   [NUM_BOOKS-1:0][          1:0] feed_r;
+  logic   [NUM_BOOKS-1:0][          1:0] emptied_r;  // the last beat emptied the best
+  logic   [NUM_BOOKS-1:0][          1:0] deleted_r;  // with its only record
+  price_t [NUM_BOOKS-1:0][          1:0] after_r;  // best after that beat
+  logic   [NUM_BOOKS-1:0][          1:0] after_empty_r;
 
-  logic [NUM_FLAGS-1:0] prev_flags;
-  logic [NUM_FLAGS-1:0] cur_flags;
-  logic [1:0]           cur_empty;
-  logic [1:0]           cur_window;
-  price_t [1:0]         cur_best;
-  logic                 next_slot;
-  logic [1:0]           emptied;
-  logic [1:0]           deleted;
-  logic [1:0]           refilled;
-  logic [1:0]           new_best_next;
-  logic [1:0]           across;
+  logic   [NUM_FLAGS-1:0]                prev_flags;
+  logic   [NUM_FLAGS-1:0]                cur_flags;
+  logic   [          1:0]                cur_empty;
+  logic   [          1:0]                cur_window;
+  price_t [          1:0]                cur_best;
+  logic                                  next_slot;
+  logic   [          1:0]                emptied;
+  logic   [          1:0]                deleted;
+  logic   [          1:0]                refilled;
+  logic   [          1:0]                new_best_next;
+  logic   [          1:0]                across;
 
-  logic one_sided_in;
-  logic one_sided_out;
-  logic locked_in;
-  logic locked_out;
-  logic crossed_in;
-  logic crossed_out;
-  logic empty_new_same;
-  logic empty_new_next;
-  logic modify_across;
+  logic                                  known_book;  // event beat of a book seen before
+  logic                                  one_sided_in;
+  logic                                  one_sided_out;
+  logic                                  locked_in;
+  logic                                  locked_out;
+  logic                                  crossed_in;
+  logic                                  crossed_out;
+  logic                                  empty_new_same;
+  logic                                  empty_new_next;
+  logic                                  modify_across;
 
   function automatic logic one_sided(logic [NUM_FLAGS-1:0] flags);
     return (flags[FLAG_BID_EMPTY] != flags[FLAG_ASK_EMPTY])
@@ -147,29 +151,33 @@ module qlb_tb_cover
   endfunction
 
   always_comb begin
-    prev_flags    = flags_r[beat_book];
-    cur_flags     = user.flags;
-    cur_empty     = {cur_flags[FLAG_ASK_EMPTY], cur_flags[FLAG_BID_EMPTY]};
-    cur_window    = {cur_flags[FLAG_ASK_WINDOW], cur_flags[FLAG_BID_WINDOW]};
-    cur_best      = {user.best_ask, user.best_bid};
+    prev_flags = flags_r[beat_book];
+    cur_flags = user.flags;
+    known_book = event_beat && seen_r[beat_book];
+    cur_empty = {cur_flags[FLAG_ASK_EMPTY], cur_flags[FLAG_BID_EMPTY]};
+    cur_window = {cur_flags[FLAG_ASK_WINDOW], cur_flags[FLAG_BID_WINDOW]};
+    cur_best = {user.best_ask, user.best_bid};
     next_slot     = seen_r[beat_book] && (feed_r[beat_book] == user.feed)
                     && (user.seq == seq_r[beat_book] + 1);
-    emptied       = '0;
-    deleted       = '0;
-    refilled      = '0;
+    emptied = '0;
+    deleted = '0;
+    refilled = '0;
     new_best_next = '0;
-    across        = '0;
+    across = '0;
     for (int s = 0; s < 2; s++) begin
       logic [1:0] level;
       logic [1:0] gone;
       logic [1:0] live;
       logic [1:0] at_best;
+      logic [1:0] moved_ahead;  // the record is the new best, ahead of the last one
+      logic [1:0] came_from_behind;
       for (int r = 0; r < 2; r++) begin
-        level[r]   = (record[r].kind == REC_LEVEL) && (record[r].side == side_e'(s));
-        gone[r]    = level[r] && (record[r].count == '0)
-                     && (record[r].price == best_r[beat_book][s]);
-        live[r]    = level[r] && (record[r].count != '0);
+        level[r] = (record[r].kind == REC_LEVEL) && (record[r].side == side_e'(s));
+        gone[r] = level[r] && (record[r].count == '0) && (record[r].price == best_r[beat_book][s]);
+        live[r] = level[r] && (record[r].count != '0);
         at_best[r] = live[r] && (record[r].price == cur_best[s]);
+        moved_ahead[r] = at_best[r] && better(side_e'(s), cur_best[s], after_r[beat_book][s]);
+        came_from_behind[r] = !better(side_e'(s), record[r].price, after_r[beat_book][s]);
       end
       if (event_beat && seen_r[beat_book] && !prev_flags[FLAG_BID_EMPTY+s]
           && !prev_flags[FLAG_BID_WINDOW+s] && !cur_window[s]) begin
@@ -179,27 +187,23 @@ module qlb_tb_cover
       end
       if (event_beat && next_slot && emptied_r[beat_book][s] && !cur_empty[s] && !cur_window[s]
           && (at_best != '0)) begin
-        new_best_next[s] = after_empty_r[beat_book][s]
-            || better(side_e'(s), cur_best[s], after_r[beat_book][s]);
+        new_best_next[s] = after_empty_r[beat_book][s] ||
+            better(side_e'(s), cur_best[s], after_r[beat_book][s]);
       end
       // A modify that moves a price gives both its records on one side
       if (event_beat && next_slot && deleted_r[beat_book][s] && !after_empty_r[beat_book][s]
           && (level == 2'b11) && (record[0].price != record[1].price) && !cur_empty[s]) begin
-        for (int r = 0; r < 2; r++) begin
-          if (at_best[r] && better(side_e'(s), cur_best[s], after_r[beat_book][s])
-              && !better(side_e'(s), record[1-r].price, after_r[beat_book][s])) begin
-            across[s] = 1'b1;
-          end
-        end
+        across[s] = (moved_ahead[0] && came_from_behind[1])
+            || (moved_ahead[1] && came_from_behind[0]);
       end
     end
 
-    one_sided_in   = event_beat && seen_r[beat_book] && !one_sided(prev_flags) && one_sided(cur_flags);
-    one_sided_out  = event_beat && seen_r[beat_book] && one_sided(prev_flags) && !one_sided(cur_flags);
-    locked_in      = event_beat && seen_r[beat_book] && !prev_flags[FLAG_LOCKED] && cur_flags[FLAG_LOCKED];
-    locked_out     = event_beat && seen_r[beat_book] && prev_flags[FLAG_LOCKED] && !cur_flags[FLAG_LOCKED];
-    crossed_in     = event_beat && seen_r[beat_book] && !prev_flags[FLAG_CROSSED] && cur_flags[FLAG_CROSSED];
-    crossed_out    = event_beat && seen_r[beat_book] && prev_flags[FLAG_CROSSED] && !cur_flags[FLAG_CROSSED];
+    one_sided_in   = known_book && !one_sided(prev_flags) && one_sided(cur_flags);
+    one_sided_out  = known_book && one_sided(prev_flags) && !one_sided(cur_flags);
+    locked_in      = known_book && !prev_flags[FLAG_LOCKED] && cur_flags[FLAG_LOCKED];
+    locked_out     = known_book && prev_flags[FLAG_LOCKED] && !cur_flags[FLAG_LOCKED];
+    crossed_in     = known_book && !prev_flags[FLAG_CROSSED] && cur_flags[FLAG_CROSSED];
+    crossed_out    = known_book && prev_flags[FLAG_CROSSED] && !cur_flags[FLAG_CROSSED];
     empty_new_same = refilled != '0;
     empty_new_next = new_best_next != '0;
     modify_across  = across != '0;
@@ -250,41 +254,41 @@ module qlb_tb_cover
   end
 
   // ORDER TABLE
-  logic       ot_event_wr_r;  // event flag of the op in the write stage
-  logic       ot_event_done_r;  // and of the op written the cycle before
-  logic       cam_wr_valid_r;
-  order_id_t  cam_wr_id_r;
-  book_t      cam_wr_book_r;
-  cycle_t     cam_wr_cycle_r;
+  logic      ot_event_wr_r;  // event flag of the op in the write stage
+  logic      ot_event_done_r;  // and of the op written the cycle before
+  logic      cam_wr_valid_r;
+  order_id_t cam_wr_id_r;
+  book_t     cam_wr_book_r;
+  cycle_t    cam_wr_cycle_r;
   localparam int REMOVED_IDS = 8;
-  logic      [REMOVED_IDS-1:0] removed_valid_r;
-  order_id_t [REMOVED_IDS-1:0] removed_id_r;
-  book_t     [REMOVED_IDS-1:0] removed_book_r;
-  logic      [$clog2(REMOVED_IDS)-1:0] removed_next_r;
+  logic      [        REMOVED_IDS-1:0]             removed_valid_r;
+  order_id_t [        REMOVED_IDS-1:0]             removed_id_r;
+  book_t     [        REMOVED_IDS-1:0]             removed_book_r;
+  logic      [$clog2(REMOVED_IDS)-1:0]             removed_next_r;
 
-  logic fwd_resolve;
-  logic fwd_write;
-  logic fwd_written;
-  logic cam_forward;
-  logic set_full;
-  logic cam_full;
-  logic unknown_id;
-  logic double_delete;
-  logic duplicate_add;
-  logic edge_modify;
-  logic recently_removed;
-  logic [PRICE_W:0] edges[4];
-  logic [NUM_BOOKS-1:0][PRICE_W-LEAF_W-1:0] old_base_r;
+  logic                                            fwd_resolve;
+  logic                                            fwd_write;
+  logic                                            fwd_written;
+  logic                                            cam_forward;
+  logic                                            set_full;
+  logic                                            cam_full;
+  logic                                            unknown_id;
+  logic                                            double_delete;
+  logic                                            duplicate_add;
+  logic                                            edge_modify;
+  logic                                            recently_removed;
+  logic      [              PRICE_W:0]             edges            [4];
+  logic      [          NUM_BOOKS-1:0][BASE_W-1:0] old_base_r;
 
   always_comb begin
     fwd_resolve = i_ot_c_event && (i_ot_c_patch != '0);
-    fwd_write   = i_ot_c_event && (i_ot_c_fwd_new != '0) && ot_event_wr_r;
+    fwd_write = i_ot_c_event && (i_ot_c_fwd_new != '0) && ot_event_wr_r;
     fwd_written = i_ot_c_event && (i_ot_c_fwd_old != '0) && ot_event_done_r;
     cam_forward = i_ot_acts && i_ot_cam_hit && cam_wr_valid_r
                   && (cam_wr_id_r == i_ot_x_slot.order_id) && (cam_wr_book_r == i_ot_x_slot.book)
                   && (cycle_r - cam_wr_cycle_r <= 3);
-    set_full    = i_ot_acts && (i_ot_x_slot.ev_type == EV_ADD) && i_ot_do_place && !i_ot_set_free;
-    cam_full    = i_ot_err_valid && (i_ot_err_code == CNT_FULL);
+    set_full = i_ot_acts && (i_ot_x_slot.ev_type == EV_ADD) && i_ot_do_place && !i_ot_set_free;
+    cam_full = i_ot_err_valid && (i_ot_err_code == CNT_FULL);
 
     recently_removed = 1'b0;
     for (int i = 0; i < REMOVED_IDS; i++) begin
@@ -295,7 +299,7 @@ module qlb_tb_cover
     end
     double_delete = i_ot_err_valid && (i_ot_err_code == CNT_UNKNOWN)
                     && (i_ot_x_slot.ev_type == EV_DELETE) && recently_removed;
-    unknown_id    = i_ot_err_valid && (i_ot_err_code == CNT_UNKNOWN) && !recently_removed;
+    unknown_id = i_ot_err_valid && (i_ot_err_code == CNT_UNKNOWN) && !recently_removed;
     duplicate_add = i_ot_err_valid && (i_ot_err_code == CNT_DUP_ADD);
 
     edges[0] = {1'b0, i_sl_base[i_ot_x_slot.book], LEAF_W'(0)};
@@ -335,7 +339,8 @@ module qlb_tb_cover
       end
       if (i_ot_acts && (i_ot_x_slot.ev_type == EV_ADD) && i_ot_do_place) begin
         for (int i = 0; i < REMOVED_IDS; i++) begin
-          if ((removed_id_r[i] == i_ot_x_slot.order_id) && (removed_book_r[i] == i_ot_x_slot.book)) begin
+          if ((removed_id_r[i] == i_ot_x_slot.order_id)
+              && (removed_book_r[i] == i_ot_x_slot.book)) begin
             removed_valid_r[i] <= 1'b0;
           end
         end
@@ -362,10 +367,10 @@ module qlb_tb_cover
   always_comb begin
     slide_unbound    = i_slot.valid && i_slot.bcmd.valid && (i_slot.bcmd.kind == BCMD_SLIDE)
                        && (i_slot.bcmd.status == CMD_ST_UNBOUND);
-    slide_end_clear  = i_sl_meta.valid && i_sl_meta.clear && i_sl_end[i_sl_meta.book];
+    slide_end_clear = i_sl_meta.valid && i_sl_meta.clear && i_sl_end[i_sl_meta.book];
     slide_end_remove = i_sl_meta.valid && i_sl_meta.bcmd.valid && i_sl_meta.bcmd.ok
-                       && (i_sl_meta.bcmd.kind == BCMD_REMOVE_INSTR) && i_sl_end[i_sl_meta.bcmd.book];
-    guard_empty      = i_hold_take && i_cand_valid;
+        && (i_sl_meta.bcmd.kind == BCMD_REMOVE_INSTR) && i_sl_end[i_sl_meta.bcmd.book];
+    guard_empty = i_hold_take && i_cand_valid;
   end
 
   always_ff @(posedge i_clk) begin
@@ -375,35 +380,40 @@ module qlb_tb_cover
   end
 
   // ONE-SIDED RECOVERY
-  logic [NUM_BOOKS-1:0] token_seen_r;
-  logic [NUM_BOOKS-1:0] token_one_sided_r;
+  // A book recovers when it is two-sided again after losing a side, and the
+  // point waits for the refresh that the returning mid starts.
+  logic [NUM_BOOKS-1:0] two_sided_r;
+  logic [NUM_BOOKS-1:0] lost_side_r;
   logic [NUM_BOOKS-1:0] recovering_r;
   logic                 recovered;
   logic                 token_book;
   logic                 token_two;
   logic                 token_one;
+  logic                 was_two_sided;
 
   always_comb begin
     token_book = i_book_token.valid && i_book_token.book_valid && i_book_token.seq_ok;
-    token_two  = i_book_token.bid_valid && i_book_token.ask_valid;
-    token_one  = i_book_token.bid_valid != i_book_token.ask_valid;
-    recovered  = i_dispatch.valid && recovering_r[i_dispatch.book];
+    token_two = i_book_token.bid_valid && i_book_token.ask_valid;
+    token_one = i_book_token.bid_valid != i_book_token.ask_valid;
+    was_two_sided = two_sided_r[i_book_token.book];
+    recovered = i_dispatch.valid && recovering_r[i_dispatch.book];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      token_seen_r <= '0;
+      two_sided_r  <= '0;
+      lost_side_r  <= '0;
       recovering_r <= '0;
     end else begin
       if (i_dispatch.valid) begin
         recovering_r[i_dispatch.book] <= 1'b0;
       end
       if (token_book) begin
-        token_seen_r[i_book_token.book]      <= 1'b1;
-        token_one_sided_r[i_book_token.book] <= token_one;
+        two_sided_r[i_book_token.book] <= token_two || (token_one && was_two_sided);
+        lost_side_r[i_book_token.book] <= token_one && was_two_sided;
         if (!token_two) begin
           recovering_r[i_book_token.book] <= 1'b0;
-        end else if (token_seen_r[i_book_token.book] && token_one_sided_r[i_book_token.book]) begin
+        end else if (lost_side_r[i_book_token.book]) begin
           recovering_r[i_book_token.book] <= 1'b1;
         end
       end
@@ -411,23 +421,23 @@ module qlb_tb_cover
   end
 
   // REFRESHES
-  cycle_t  [NUM_BOOKS-1:0] book_cycle_r;  // last dispatch of each book
-  seq_t    [NUM_BOOKS-1:0] book_stamp_r;
-  logic    [NUM_BOOKS-1:0] book_sent_r;
-  ln_t     [NUM_BOOKS-1:0] prev_ln_r;  // ln S before the last load
-  logic    [NUM_BOOKS-1:0] prev_ln_valid_r;
-  cycle_t                  strike_cycle_r [NUM_STRIKES];
-  logic    [NUM_STRIKES-1:0] strike_sent_r;
-  logic    [NUM_STRIKES-1:0] removed_r;
-  book_vec_t               refreshing;
-  logic                    restart_running;
-  logic                    mid_return;
-  logic                    swap_running;
-  logic                    add_mid_change;
-  logic                    readd_in_flight;
-  logic                    apply_add;
-  logic [BLOCK_STRIKES-1:0] apply_mask;
-  block_t                  apply_block;
+  cycle_t    [    NUM_BOOKS-1:0] book_cycle_r;  // last dispatch of each book
+  seq_t      [    NUM_BOOKS-1:0] book_stamp_r;
+  logic      [    NUM_BOOKS-1:0] book_sent_r;
+  ln_t       [    NUM_BOOKS-1:0] prev_ln_r;  // ln S before the last load
+  logic      [    NUM_BOOKS-1:0] prev_ln_valid_r;
+  cycle_t                        strike_cycle_r                              [NUM_STRIKES];
+  logic      [  NUM_STRIKES-1:0] strike_sent_r;
+  logic      [  NUM_STRIKES-1:0] removed_r;
+  book_vec_t                     refreshing;
+  logic                          restart_running;
+  logic                          mid_return;
+  logic                          swap_running;
+  logic                          add_mid_change;
+  logic                          readd_in_flight;
+  logic                          apply_add;
+  logic      [BLOCK_STRIKES-1:0] apply_mask;
+  block_t                        apply_block;
 
   always_comb begin
     for (int b = 0; b < NUM_BOOKS; b++) begin
@@ -446,7 +456,7 @@ module qlb_tb_cover
     end
 
     apply_add   = i_sch_apply_valid && (i_sch_apply_status == CMD_ST_OK)
-                  && ((i_sch_apply.kind == SCMD_ADD_STRIKE) || (i_sch_apply.kind == SCMD_ADD_BLOCK));
+        && ((i_sch_apply.kind == SCMD_ADD_STRIKE) || (i_sch_apply.kind == SCMD_ADD_BLOCK));
     apply_block = i_sch_apply.strike[STRIKE_W-1:BSTRIKE_W];
     apply_mask  = (i_sch_apply.kind == SCMD_ADD_BLOCK) ? i_sch_apply.mask
                   : BLOCK_STRIKES'(1) << i_sch_apply.strike[BSTRIKE_W-1:0];
@@ -514,7 +524,7 @@ module qlb_tb_cover
   assign traffic        = i_ev_tvalid || i_lvl_tvalid || i_dlt_tvalid;
 
   // COVER POINTS
-`define QLB_COVER(name, expr) \
+  `define QLB_COVER(name, expr) \
   name : cover property (@(posedge i_clk) disable iff (!i_rst_n) (expr));
 
   // Requirement corner cases
@@ -581,7 +591,7 @@ module qlb_tb_cover
   `QLB_COVER(port_lvl_full_stall, lvl_full_stall)
   `QLB_COVER(port_dlt_full_stall, dlt_full_stall)
 
-`undef QLB_COVER
+  `undef QLB_COVER
 
   // Reset is the event itself here, so it is not a disable
   rst_under_traffic :
@@ -591,56 +601,56 @@ endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
 bind qlb_top qlb_tb_cover u_cover (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_ev_tvalid       (i_ev_tvalid),
-    .i_lvl_tvalid      (o_lvl_tvalid),
-    .i_lvl_tready      (i_lvl_tready),
-    .i_lvl_tdata       (o_lvl_tdata),
-    .i_lvl_tuser       (o_lvl_tuser),
-    .i_dlt_tvalid      (o_dlt_tvalid),
-    .i_dlt_tready      (i_dlt_tready),
-    .i_slot            (slot),
-    .i_cnt_feed        (cnt[0]),
-    .i_hold_take       (u_ingress.hold_take),
-    .i_cand_valid      (u_ingress.cand_valid_r),
-    .i_ot_c_event      (u_order_table.c_event_r),
-    .i_ot_c_patch      (u_order_table.c_patch),
-    .i_ot_c_fwd_new    (u_order_table.c_fwd_new_r),
-    .i_ot_c_fwd_old    (u_order_table.c_fwd_old_r),
-    .i_ot_x_event      (u_order_table.x_event_r),
-    .i_ot_acts         (u_order_table.acts),
-    .i_ot_x_slot       (u_order_table.x_slot_r),
-    .i_ot_found        (u_order_table.found),
-    .i_ot_cam_hit      (u_order_table.cam_hit),
-    .i_ot_cam_add      (u_order_table.do_place && !u_order_table.set_free),
-    .i_ot_cam_update   (u_order_table.cam_hit && (u_order_table.do_update || u_order_table.do_reduce)),
-    .i_ot_set_free     (u_order_table.set_free),
-    .i_ot_do_place     (u_order_table.do_place),
-    .i_ot_do_remove    (u_order_table.do_remove),
-    .i_ot_err_valid    (u_order_table.err_valid),
-    .i_ot_err_code     (u_order_table.err_code),
-    .i_ot_old_price    (u_order_table.old_price),
-    .i_ld_c1_valid     ({u_ladder.g_side[1].u_side.c1_valid, u_ladder.g_side[0].u_side.c1_valid}),
-    .i_ld_fwd_level    ({u_ladder.g_side[1].u_side.fwd_level, u_ladder.g_side[0].u_side.fwd_level}),
-    .i_sl_cmd          (u_ladder.u_slide.slide_cmd),
-    .i_sl_accept       (u_ladder.u_slide.accept),
-    .i_sl_status       (u_ladder.u_slide.status),
-    .i_sl_bcmd         (u_ladder.u_slide.bcmd),
-    .i_sl_end          (u_ladder.u_slide.o_end),
-    .i_sl_meta         (u_ladder.u_slide.i_meta),
-    .i_sl_base         (u_ladder.u_slide.base_r),
-    .i_slide_pending   (slide_pending),
-    .i_lvl_fifo_count  (u_best.fifo_count),
-    .i_book_token      (book_token),
-    .i_sch_token       (u_sched.token_r),
-    .i_sch_apply_valid (u_sched.apply_valid),
-    .i_sch_apply       (u_sched.apply),
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_ev_tvalid(i_ev_tvalid),
+    .i_lvl_tvalid(o_lvl_tvalid),
+    .i_lvl_tready(i_lvl_tready),
+    .i_lvl_tdata(o_lvl_tdata),
+    .i_lvl_tuser(o_lvl_tuser),
+    .i_dlt_tvalid(o_dlt_tvalid),
+    .i_dlt_tready(i_dlt_tready),
+    .i_slot(slot),
+    .i_cnt_feed(cnt[0]),
+    .i_hold_take(u_ingress.hold_take),
+    .i_cand_valid(u_ingress.cand_valid_r),
+    .i_ot_c_event(u_order_table.c_event_r),
+    .i_ot_c_patch(u_order_table.c_patch),
+    .i_ot_c_fwd_new(u_order_table.c_fwd_new_r),
+    .i_ot_c_fwd_old(u_order_table.c_fwd_old_r),
+    .i_ot_x_event(u_order_table.x_event_r),
+    .i_ot_acts(u_order_table.acts),
+    .i_ot_x_slot(u_order_table.x_slot_r),
+    .i_ot_found(u_order_table.found),
+    .i_ot_cam_hit(u_order_table.cam_hit),
+    .i_ot_cam_add(u_order_table.do_place && !u_order_table.set_free),
+    .i_ot_cam_update(u_order_table.cam_hit && (u_order_table.do_update || u_order_table.do_reduce)),
+    .i_ot_set_free(u_order_table.set_free),
+    .i_ot_do_place(u_order_table.do_place),
+    .i_ot_do_remove(u_order_table.do_remove),
+    .i_ot_err_valid(u_order_table.err_valid),
+    .i_ot_err_code(u_order_table.err_code),
+    .i_ot_old_price(u_order_table.old_price),
+    .i_ld_c1_valid({u_ladder.g_side[1].u_side.c1_valid, u_ladder.g_side[0].u_side.c1_valid}),
+    .i_ld_fwd_level({u_ladder.g_side[1].u_side.fwd_level, u_ladder.g_side[0].u_side.fwd_level}),
+    .i_sl_cmd(u_ladder.u_slide.slide_cmd),
+    .i_sl_accept(u_ladder.u_slide.accept),
+    .i_sl_status(u_ladder.u_slide.status),
+    .i_sl_bcmd(u_ladder.u_slide.bcmd),
+    .i_sl_end(u_ladder.u_slide.o_end),
+    .i_sl_meta(u_ladder.u_slide.i_meta),
+    .i_sl_base(u_ladder.u_slide.base_r),
+    .i_slide_pending(slide_pending),
+    .i_lvl_fifo_count(u_best.fifo_count),
+    .i_book_token(book_token),
+    .i_sch_token(u_sched.token_r),
+    .i_sch_apply_valid(u_sched.apply_valid),
+    .i_sch_apply(u_sched.apply),
     .i_sch_apply_status(u_sched.apply_status),
-    .i_sch_ln_load     (u_sched.ln_load),
-    .i_sch_restart     (u_sched.restart),
-    .i_sch_ln_s        (u_sched.ln_s_r),
-    .i_sch_stamp       (u_sched.stamp_r),
-    .i_dispatch        (dispatch),
-    .i_dlt_fifo_full   (u_delta.fifo_full)
+    .i_sch_ln_load(u_sched.ln_load),
+    .i_sch_restart(u_sched.restart),
+    .i_sch_ln_s(u_sched.ln_s_r),
+    .i_sch_stamp(u_sched.stamp_r),
+    .i_dispatch(dispatch),
+    .i_dlt_fifo_full(u_delta.fifo_full)
 );
