@@ -7,7 +7,7 @@ COV_CASES     ?= $(COV_ROOT)/dv/tests/cases
 COV_KNOWN     ?= $(COV_ROOT)/dv/tests/known_issues.txt
 COV_EXCLUDE   ?= $(COV_ROOT)/dv/cov/exclusions.txt
 COV_POINTS    := $(COV_ROOT)/dv/tb/qlb_tb_cover.sv
-COV_POINTS_KNOWN ?= $(COV_ROOT)/dv/cov/cover_known.txt
+COV_MISSES    ?= $(COV_ROOT)/dv/cov/cover_known.txt
 COV_TARGET    ?= 90
 COV_SEED      ?= $(TB_SEED)
 COV_JOBS      ?= $(shell nproc)
@@ -39,7 +39,8 @@ $(COV_BIN): $(COV_SOURCES)
 coverage: $(COV_BIN) cases
 	$(COV_PYTHON) $(COV_ROOT)/dv/cov/report.py --binary $(COV_BIN) --cases $(COV_CASES) \
 	  --known $(COV_KNOWN) --exclude $(COV_EXCLUDE) --rtl $(COV_ROOT)/rtl \
-	  --cover $(COV_POINTS) --cover-known $(COV_POINTS_KNOWN) --build $(COV_BUILD) --jobs $(COV_JOBS) --target $(COV_TARGET) -- $(COV_RUN_ARGS)
+	  --cover $(COV_POINTS) --cover-known $(COV_MISSES) --build $(COV_BUILD) \
+	  --jobs $(COV_JOBS) --target $(COV_TARGET) -- $(COV_RUN_ARGS)
 
 # The per-case results of the last coverage run, judged as tb-test judges its own
 cov-test:

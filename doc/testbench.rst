@@ -181,6 +181,148 @@ is missing, or older than the binary or the stimulus file, fails. Both runs use
 as many jobs as the machine has cores, and ``make tb-test`` starts the cases
 with the longest stimulus first.
 
+Test plan
+---------
+
+Every feature and corner case that the top-level cases must reach has a cover
+point in ``dv/tb/qlb_tb_cover.sv``. The checker is bound into ``qlb_top`` and
+listed in ``qlb_tb.f``, so the plain and the coverage build compile the same
+sources. It reads port and RTL signals only, never the stimulus file, and keeps
+the little state it needs itself: the last beat of every book, the last
+accepted sequence of every feed, the last eight removed orders and the last
+dispatch of every book and strike. Every point is a ``cover property`` that is
+disabled during reset, except the reset point itself.
+
+``make coverage`` reads the count of every point from the merged data of the
+passing cases and prints one line per point, with its hits summed over the
+cases and the number of cases that hit it. The run fails when:
+
+* a point is never hit and is not listed in ``dv/cov/cover_known.txt``, which
+  holds one point name and its reason per line;
+* a point of the checker is missing from the data, or the data holds a point
+  of the checker file that the checker no longer defines;
+* an entry of ``cover_known.txt`` names no point;
+* a case's data file is missing or a line of any data file cannot be parsed.
+
+The line and branch target of 90% applies as before. A point hit only by a
+failing case is not counted, because a failing case is not merged. Cover
+properties of other checkers in the build are left out of the table.
+
+A few points need a definition beyond their name:
+
+* Beat points look at the level beats that carry no snapshot or completion
+  record. The next slot of a book is its next such beat whose sequence follows
+  on the same feed. A book is one-sided while exactly one side is empty and
+  neither window flag is set.
+* A book's refresh is running while its last dispatch carried the book's
+  current stamp and left at most 8 cycles ago.
+* A dispatch is in flight for 12 cycles, the depth of a delta lane.
+* An order is at the window edge when its old or new price lies within one
+  leaf word (64 ticks) of either end of the new or the old window.
+
+The case column names the case that is meant to hit the point, and every one
+of them does. Hits are the sum over all 50 cases of ``make coverage`` on seed
+1, which hit all 51 points, so ``cover_known.txt`` lists none.
+
+=================================  ================================================  =========================  ======
+Cover point                        Shows                                             Case                         Hits
+=================================  ================================================  =========================  ======
+``cc_modify_across_after_delete``  A modify moves an order from behind the best to   corners                       184
+                                   ahead of it, in the slot after a delete emptied
+                                   the old best
+``cc_strike_add_mid_change``       A strike or block is added in the slot of a mid   corners                        30
+                                   change of its book
+``cc_slide_edge_modify``           An order within 64 ticks of a window edge is      slide_edge_modify           5,040
+                                   modified while its book slides
+``cc_one_sided_recover``           A book that lost a side is two-sided again and    corners                        18
+                                   its refresh dispatches
+``cc_mid_return_refresh``          The mid returns to its value before the running   corners                       462
+                                   refresh
+``ot_fwd_resolve``                 An event reads the set that the walk step just    full_random                   145
+                                   ahead of it resolves
+``ot_fwd_write``                   An event takes the row of the event two           forwarding                 11,044
+                                   operations ahead
+``ot_fwd_written``                 An event takes the row of the event three         cover_forwarding               88
+                                   operations ahead
+``ot_fwd_cam``                     An event finds its order in the CAM, changed by   cover_forwarding               50
+                                   the event just before
+``ot_set_full``                    An add finds both sets full and goes to the CAM   errors                        281
+``ot_cam_full``                    An add finds both sets and the CAM full (FULL)    errors                      6,154
+``ot_unknown_id``                  A modify, delete or execute of an ID that is not  errors                          7
+                                   live
+``ot_double_delete``               A delete of an order that was deleted before      errors                          5
+``ot_duplicate_add``               An add of a live ID                               errors                        177
+``ld_fwd_distance1``               A ladder operation on the level of the operation  cover_forwarding              271
+                                   one ahead
+``ld_fwd_distance2``               The same, two ahead                               forwarding                  1,873
+``ld_fwd_distance3``               The same, three ahead                             cover_forwarding            1,369
+``best_empty_new_same_slot``       The best level empties and the slot's other       cover_readd_in_flight       9,466
+                                   record is the new best
+``best_empty_new_next_slot``       The best level empties and the next slot of the   review_best_cancel            528
+                                   book sets a new best
+``best_one_sided_enter``           A book becomes one-sided                          corners                       167
+``best_one_sided_exit``            A one-sided book becomes two-sided or empty       corners                       230
+``best_locked_enter``              A book becomes locked                             random_books                  622
+``best_locked_exit``               A locked book is no longer locked                 random_books                  618
+``best_crossed_enter``             A book becomes crossed                            random_books                  151
+``best_crossed_exit``              A crossed book is no longer crossed               random_books                  145
+``seq_gap_feed0``                  A sequence gap on feed 0                          cover_sequences                11
+``seq_gap_feed1``                  The same on feed 1                                cover_sequences                 8
+``seq_gap_feed2``                  The same on feed 2                                cover_sequences                 4
+``seq_gap_feed3``                  The same on feed 3                                cover_sequences                 5
+``seq_old_feed0``                  A sequence below the last accepted one on feed 0  cover_sequences                14
+``seq_old_feed1``                  The same on feed 1                                cover_sequences                 4
+``seq_old_feed2``                  The same on feed 2                                cover_sequences                 3
+``seq_old_feed3``                  The same on feed 3                                cover_sequences                 1
+``seq_dup_feed0``                  The last accepted sequence again on feed 0        cover_sequences                 5
+``seq_dup_feed1``                  The same on feed 1                                cover_sequences                 1
+``seq_dup_feed2``                  The same on feed 2                                cover_sequences                 1
+``seq_dup_feed3``                  The same on feed 3                                cover_sequences                 1
+``sch_restart_running``            A new ln S restarts a running refresh             restarts                    1,693
+``sch_swap_running``               A bank swap is applied during a running refresh   swap_midrefresh                14
+                                   of its book
+``sch_readd_in_flight``            A removed strike is added again while its last    cover_readd_in_flight          10
+                                   dispatch is in flight
+``sl_accept``                      A slide is accepted                               slide_up_down                  76
+``sl_refuse_unbound``              A slide is refused with UNBOUND                   slide_refused                   2
+``sl_refuse_arg``                  A slide is refused with SLIDE_ARG                 slide_refused                   7
+``sl_refuse_busy``                 A slide is refused with SLIDE_BUSY                slide_refused                  13
+``sl_refuse_best``                 A slide is refused with SLIDE_BEST                slide_refused                   4
+``sl_end_clear``                   A clear-book ends a pending slide                 slide_clear_remove             20
+``sl_end_remove``                  An instrument removal ends a pending slide        slide_clear_remove             18
+``sl_guard_empty``                 The guard leaves a slot empty while an event      slide_guard                    87
+                                   waits
+``port_lvl_full_stall``            The level port is not ready with 16 slot beats    cover_backpressure            303
+                                   in its FIFO
+``port_dlt_full_stall``            The delta port is not ready with its FIFO full    cover_backpressure            278
+``rst_under_traffic``              Reset is asserted while a port carries a beat     reset                           1
+=================================  ================================================  =========================  ======
+
+The cases in ``dv/model/gen_cover_cases.py`` were added for the points that the
+other cases missed or reached only by chance:
+
+* ``cover_forwarding`` sends events on one order three and four cycles apart,
+  and back-to-back events on orders that sit in the CAM.
+* ``cover_readd_in_flight`` removes a strike, or its whole block, two to seven
+  slots after a mid change, once the refresh has dispatched it, and adds it
+  again in the next slot. The add rides on a second mid change, so that its
+  forced first result differs from the call shown before it.
+* ``cover_sequences`` gives every feed a duplicate, an old and a gapped
+  sequence.
+* ``cover_backpressure`` stops both consumers while a mid change refreshes 64
+  strikes and 24 events fill the level FIFO. The events must fit in the level
+  and input FIFOs, because the testbench reads the next ``B`` line only after
+  every earlier beat has been accepted.
+
+Some points are weaker than their names:
+
+* ``ot_fwd_resolve`` is reached only by the random and slide traffic, because
+  the set the walk visits in a given cycle is not known to the model.
+* ``ot_double_delete`` only recognizes a delete of one of the last eight
+  removed orders.
+* The running-refresh and in-flight windows are fixed cycle counts, so a point
+  that uses them can count a refresh that has just ended.
+
 Soak cases
 ----------
 

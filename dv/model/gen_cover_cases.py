@@ -11,7 +11,7 @@ def case_cover_forwarding():
     case.add(a, BID, 1, 6000, 10)
     case.add(a, ASK, 2, 6010, 10)
 
-    # Beats three cycles apart put the op ahead in the stage after the write
+    # Events three cycles apart forward from the row written a cycle earlier
     case.note('one order, events three and four cycles apart')
     for n in range(4):
         oid = 0x3000 + n
