@@ -5,3 +5,4 @@ qlb_tb_consumer.sv
 qlb_tb_lvl_check.sv
 qlb_tb_dlt_check.sv
 qlb_tb.sv
+../../formal/qlb_fv_level.sv qlb_tb_bind_level.sv
