@@ -276,6 +276,30 @@ interface note makes its outcome independent of timing:
 the slot before it. The other three leave 40 idle cycles before such a slot,
 which also drains the input FIFO.
 
+Level sums
+~~~~~~~~~~
+
+The checker of the level proof (``formal/qlb_fv_level.sv``) also runs in every
+case. ``dv/tb/qlb_tb_bind_level.sv`` binds it into ``qlb_top``, where its
+``m_*`` properties check that ingress and the best tracker keep the slot and
+fold-credit rules the proof assumes. At full size a sum over the 65,536 RAM
+entries each cycle would be too slow, so in simulation the checker keeps a
+shadow of every level at once in an associative array keyed by book, side and
+price. It follows each row write of the order table against a copy of the RAM,
+each change of a CAM entry and each epoch advance, which empties the book, and
+applies every change 4 cycles late, in step with the ladder. The level and
+leaf words of the ladder are copied from its write-back stage.
+
+Every level record and fold snapshot is checked against the shadow. The
+level state is compared for each level that the shadow or a ladder write
+changed in that cycle, and for every level of a book whose epoch advanced,
+under the rules of the proof. Both checks are concurrent assertions of one
+expression each (``a_level_record`` and ``a_level_state``), a form that
+Verilator runs as it is, and a failure also prints the level with both values.
+The checker prints
+``figure level_shadow records=N levels=M`` at the end of a case, with the
+number of records and level states it compared.
+
 Deliberate test bugs
 --------------------
 

@@ -6,7 +6,7 @@ cover
 prove: mode bmc
 prove: depth 13
 cover: mode cover
-cover: depth 14
+cover: depth 26
 
 [engines]
 smtbmc yices
@@ -14,6 +14,7 @@ smtbmc yices
 [script]
 read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_level.sv qlb_fv_level_book.sv --top qlb_fv_level_book
 prep -top qlb_fv_level_book
+cover: memory_map
 
 [files]
 rtl ../rtl

@@ -289,19 +289,10 @@ module qlb_fv_level
       && (i_snap.count == expected.count)));
   assign state_ok = !compared || (ladder_level == expected);
 
-  // COVER STATES
-  logic fold_seen_r;
-  logic clear_here;
+  logic slide_clear;
 
-  assign clear_here = i_meta.valid && i_meta.clear && (i_meta.book == check_book);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fold_seen_r <= 1'b0;
-    end else if (snap_here && (i_snap.count != '0)) begin
-      fold_seen_r <= 1'b1;
-    end
-  end
+  assign slide_clear = i_meta.valid && i_meta.clear && (i_meta.book == check_book)
+      && i_pending[check_book];
 `else
   // ---------------------------------------------------------------------------
   // EVERY LEVEL, IN SIMULATION
@@ -568,8 +559,8 @@ module qlb_fv_level
   cover property (@(posedge i_clk) disable iff (!i_rst_n) record_here && (i_upd.count == 2));
   c_fold :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) snap_here && (i_snap.count != '0));
-  c_fold_clear :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) fold_seen_r && clear_here);
+  c_slide_clear :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) slide_clear);
 `endif
 
 endmodule

@@ -3,11 +3,11 @@
 module qlb_fv_level_book
   import qlb_pkg::*;
 (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input slot_t              i_slot,
-    input logic               i_fold_credit,
-    input logic [GUARD_W-1:0] i_guard_slots
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input slot_t               i_slot,
+    input logic                i_fold_credit,
+    input logic  [GUARD_W-1:0] i_guard_slots
 );
 
   // ORDER TABLE
@@ -37,16 +37,16 @@ module qlb_fv_level_book
   );
 
   // LADDER
-  slot_meta_t                    ld_meta;
-  lvl_upd_t                      ld_upd;
-  occ_upd_t                      ld_occ;
-  cnt_evt_t                      ld_cnt;
-  occ_upd_t                      ld_slide_occ;
-  snap_t                         snap;
-  logic      [1:0][NUM_BOOKS-1:0] window;
-  logic                          slot_hold;
-  cmd_done_t                     slide_cmd_done;
-  book_vec_t                     slide_pending;
+  slot_meta_t                      ld_meta;
+  lvl_upd_t                        ld_upd;
+  occ_upd_t                        ld_occ;
+  cnt_evt_t                        ld_cnt;
+  occ_upd_t                        ld_slide_occ;
+  snap_t                           snap;
+  logic       [1:0][NUM_BOOKS-1:0] window;
+  logic                            slot_hold;
+  cmd_done_t                       slide_cmd_done;
+  book_vec_t                       slide_pending;
 
   qlb_ladder u_ladder (
       .i_clk           (i_clk),
