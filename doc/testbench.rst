@@ -298,7 +298,9 @@ expression each (``a_level_record`` and ``a_level_state``), a form that
 Verilator runs as it is, and a failure also prints the level with both values.
 The checker prints
 ``figure level_shadow records=N levels=M`` at the end of a case, with the
-number of records and level states it compared.
+number of records and level states it compared. On a copy of the RTL whose
+rebuild RAM adds one to every sum, ``slide_up_down`` stops at its first fold
+snapshot on ``a_level_record``.
 
 Deliberate test bugs
 --------------------
