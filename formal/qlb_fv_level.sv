@@ -555,6 +555,8 @@ module qlb_fv_level
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_ok);
 
 `ifdef FORMAL
+  c_state :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) compared && (expected.count != '0));
   c_record :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) record_here && (i_upd.count == 2));
   c_fold :
