@@ -6,3 +6,4 @@ qlb_tb_lvl_check.sv
 qlb_tb_dlt_check.sv
 qlb_tb.sv
 qlb_tb_cover.sv
+../../formal/qlb_fv_level.sv qlb_tb_bind_level.sv
