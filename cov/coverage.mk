@@ -14,7 +14,7 @@ COV_JOBS      ?= $(shell nproc)
 COV_VERILATOR ?= $(or $(VERILATOR),verilator)
 COV_PYTHON    ?= $(or $(PYTHON),python3)
 
-COV_SOURCES   := $(wildcard $(COV_ROOT)/dv/tb/*.sv) $(COV_ROOT)/dv/tb/qlb_tb.f \
+COV_SOURCES   := $(wildcard $(COV_ROOT)/dv/tb/*.sv $(COV_ROOT)/formal/qlb_fv_*.sv) $(COV_ROOT)/dv/tb/qlb_tb.f \
                  $(COV_ROOT)/dv/tb/qlb_tb.vlt $(wildcard $(COV_ROOT)/rtl/*/*.sv) \
                  $(COV_ROOT)/rtl/qlb.f
 

@@ -10,7 +10,7 @@ TB_JOBS       ?= $(shell nproc)
 TB_VERILATOR  ?= $(or $(VERILATOR),verilator)
 TB_PYTHON     ?= $(or $(PYTHON),python3)
 
-TB_SOURCES    := $(wildcard $(TB_ROOT)/dv/tb/*.sv) $(TB_ROOT)/dv/tb/qlb_tb.f \
+TB_SOURCES    := $(wildcard $(TB_ROOT)/dv/tb/*.sv $(TB_ROOT)/formal/qlb_fv_*.sv) $(TB_ROOT)/dv/tb/qlb_tb.f \
                  $(TB_ROOT)/dv/tb/qlb_tb.vlt
 TB_RTL        := $(wildcard $(TB_ROOT)/rtl/*/*.sv) $(TB_ROOT)/rtl/qlb.f
 
