@@ -22,7 +22,14 @@ module qlb_ram_asap7 #(
   localparam int TILE_DEPTH = 128;
   localparam int TILE_WIDTH = 64;
   localparam int TILE_ADDR_W = 7;
+`ifdef QLB_REDUCED
+  // The reduced build keeps arrays of up to 256 bits in flops instead of 4,096.
+  // Its smallest RAMs hold 512 bits, so every RAM kind still maps to tiles as
+  // it does at full size and the layout times the same macro paths.
+  localparam int FLOP_BITS = 256;
+`else
   localparam int FLOP_BITS = 4096;  // the flow keeps arrays up to this size in flops
+`endif
 
   // Bits past the last full column are packed several words to a tile word with
   // the write mask, so a 66-bit level takes one column and a 2-bit packed column
