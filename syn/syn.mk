@@ -12,3 +12,5 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@$(MAKE) --no-print-directory -f syn/flow.mk -j$(SYN_JOBS) BUILD=$(BUILD) PYTHON=$(PYTHON) \
 	  SYN_TOP=$(SYN_TOP) SYN_CORES=$(SYN_CORES) $(if $(filter qlb_top,$(SYN_TOP)),block,unit)
+
+include syn/pnr.mk

@@ -1,0 +1,63 @@
+# LAYOUT AT THE REDUCED SIZE
+# The block is past 260,000 cells even at the reduced size, so the stock flow
+# lays it out unit by unit from syn/pnr/config.mk, each unit as its own top
+# with the block's SDC. PNR_UNITS picks the units, largest RAM count first.
+PNR_UNITS  ?= qlb_ladder qlb_delta qlb_best qlb_sched qlb_ingress qlb_cfg qlb_mid_log qlb_order_table
+PNR_RAM_UNITS := qlb_ladder qlb_delta qlb_best qlb_sched qlb_order_table
+# Four cores keep a run beside the other builds of the 8-core machine
+PNR_CORES  ?= 4
+PNR_HOME   := $(abspath $(BUILD)/pnr)
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_FLOW    = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+              WORK_HOME=$(PNR_HOME) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES)
+PNR_REPORTS = $(PNR_HOME)/reports/asap7/$(1)/base
+PNR_LOGS    = $(PNR_HOME)/logs/asap7/$(1)/base
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-flow-,$(PNR_UNITS)) \
+        $(addprefix pnr-ram-,$(PNR_RAM_UNITS)) $(addprefix pnr-summary-,$(PNR_UNITS))
+
+# Units run one after another, and every unit is reported even when an earlier
+# one failed.
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@$(MAKE) --no-print-directory pnr-flow-$*
+	@$(if $(filter $*,$(PNR_RAM_UNITS)),$(MAKE) --no-print-directory pnr-ram-$*)
+	@$(MAKE) --no-print-directory pnr-summary-$*
+
+# The flow's own rules do not follow the config or the RTL, so a unit is
+# cleaned and run from synthesis every time.
+$(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(call PNR_LOGS,$*)
+	@$(call PNR_FLOW,$*) clean_all > /dev/null
+	@mkdir -p $(call PNR_LOGS,$*)
+	@echo "pnr: $* started $$(date +%T), log in $(call PNR_LOGS,$*)/flow.log"
+	@env TMPDIR=/tmp /usr/bin/time -v -o $(call PNR_LOGS,$*)/flow_time.txt $(call PNR_FLOW,$*) finish \
+	  > $(call PNR_LOGS,$*)/flow.log 2>&1 || { tail -30 $(call PNR_LOGS,$*)/flow.log; echo "pnr: $* flow failed"; exit 1; }
+	@echo "pnr: $* done $$(date +%T), $$(grep -E 'Elapsed|Maximum resident' $(call PNR_LOGS,$*)/flow_time.txt | sed 's/^\s*//' | paste -sd ' ')"
+
+# RAM arrivals before placement and after routing, from the same script
+$(addprefix pnr-ram-,$(PNR_RAM_UNITS)): pnr-ram-%:
+	@for stage in synth final; do \
+	  env PNR_RAM_STAGE=$$stage $(call PNR_FLOW,$*) RUN_SCRIPT=$(abspath syn/pnr/ram_paths.tcl) \
+	    RUN_LOG_NAME_STEM=ram_paths_$$stage run > /dev/null 2>&1 \
+	    || { tail -20 $(call PNR_LOGS,$*)/ram_paths_$$stage.log; echo "pnr: $* RAM timing at $$stage failed"; exit 1; }; \
+	done
+
+# Synthesis alone at the reduced size, for the cell and macro counts of any
+# module (pnr-synth-qlb_top for the whole block)
+pnr-synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@$(call PNR_FLOW,$*) clean_synth > /dev/null
+	@mkdir -p $(call PNR_LOGS,$*)
+	@env TMPDIR=/tmp $(call PNR_FLOW,$*) synth > $(call PNR_LOGS,$*)/synth_flow.log 2>&1 \
+	  || { tail -30 $(call PNR_LOGS,$*)/synth_flow.log; echo "pnr: $* synthesis failed"; exit 1; }
+	@awk '/ cells$$/ && !cells {cells = $$1} /fakeregfile_128x64/ {macros = $$1} \
+	  END {printf "pnr: $* %d cells, %d macros\n", cells, macros}' $(call PNR_REPORTS,$*)/synth_stat.txt
+
+$(addprefix pnr-summary-,$(PNR_UNITS)): pnr-summary-%:
+	@echo "== UNIT $*"
+	@$(PYTHON) syn/pnr_report.py --reports $(call PNR_REPORTS,$*) --logs $(call PNR_LOGS,$*) \
+	  --time $(call PNR_LOGS,$*)/flow_time.txt $(if $(filter $*,$(PNR_RAM_UNITS)),--ram)
