@@ -5,15 +5,13 @@ import sys
 from pathlib import Path
 
 STAGE_LOGS = [
-    ("synth", ["1_2_yosys.log", "1_3_synth.log"]),
-    ("floorplan", ["2_1_floorplan.log", "2_2_floorplan_macro.log",
-                   "2_3_floorplan_tapcell.log", "2_4_floorplan_pdn.log"]),
-    ("place", ["3_1_place_gp_skip_io.log", "3_2_place_iop.log", "3_3_place_gp.log",
-               "3_4_place_resized.log", "3_5_place_dp.log"]),
-    ("cts", ["4_1_cts.log"]),
-    ("global route", ["5_1_grt.log"]),
-    ("detail route", ["5_2_route.log"]),
-    ("finish", ["5_3_fillcell.log", "6_1_fill.log", "6_report.log"]),
+    ("synth", "1_"),
+    ("floorplan", "2_"),
+    ("place", "3_"),
+    ("cts", "4_"),
+    ("global route", "5_1_"),
+    ("detail route", "5_2_"),
+    ("finish", ("5_3_", "6_")),
 ]
 TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                        r"Peak memory: (\d+)KB")
@@ -81,16 +79,15 @@ def clock_text(seconds):
 
 
 def stage_times(logs):
+    steps = sorted(path for path in logs.glob("[0-9]_*.log") if not path.name.endswith(".tmp.log"))
     rows = []
-    for stage, names in STAGE_LOGS:
+    for stage, prefixes in STAGE_LOGS:
+        paths = [path for path in steps if path.name.startswith(prefixes)]
+        if not paths:
+            raise ReportError(f"no {stage} log in {logs}")
         seconds = 0.0
         peak = 0
-        for name in names:
-            path = logs / name
-            if not path.is_file():
-                if name == "1_3_synth.log":
-                    continue
-                raise ReportError(f"missing log {path}")
+        for path in paths:
             found = TIME_LINE.findall(path.read_text(errors="replace"))
             if not found:
                 raise ReportError(f"no run time in {path}")
