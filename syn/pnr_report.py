@@ -98,9 +98,9 @@ def stage_times(logs):
     return rows
 
 
-def ram_table(reports):
+def ram_table(reports, after):
     rams = {}
-    for stage in ("synth", "final"):
+    for stage in ("synth", after):
         lines = read(reports / f"ram_paths_{stage}.rpt").splitlines()
         if len(lines) < 2:
             raise ReportError(f"ram_paths_{stage}.rpt lists no RAM")
@@ -119,13 +119,15 @@ def main():
     parser.add_argument("--time", type=Path, help="/usr/bin/time -v record of the flow run")
     parser.add_argument("--ram", action="store_true",
                         help="also print the RAM arrivals before placement and after routing")
+    parser.add_argument("--ram-after", choices=("grt", "final"), default="final",
+                        help="stage compared with the one before placement")
     args = parser.parse_args()
 
     try:
         figures, timing, corners, unrouted = signoff(args.reports / "6_signoff.rpt")
         drc = drc_count(args.reports, args.logs)
         stages = stage_times(args.logs)
-        rams = ram_table(args.reports) if args.ram else {}
+        rams = ram_table(args.reports, args.ram_after) if args.ram else {}
         wall = None
         if args.time:
             match = re.search(r"Elapsed \(wall clock\) time.*: (?:(\d+):)?(\d+):([\d.]+)",
@@ -170,14 +172,14 @@ def main():
         print(f"{'flow wall time':<16}{clock_text(wall):>10}")
 
     if rams:
-        print("== RAM ARRIVALS AT WC (ps, before placement / after routing)")
+        print(f"== RAM ARRIVALS AT WC (ps, synth / {args.ram_after})")
         print(f"{'RAM':<56}{'tiles':>6}{'read data':>18}{'address':>18}{'write data':>18}")
         for ram in sorted(rams):
             stages_seen = rams[ram]
-            if set(stages_seen) != {"synth", "final"}:
+            if set(stages_seen) != {"synth", args.ram_after}:
                 print(f"pnr_report: {ram} is not in both RAM reports")
                 return 2
-            synth, final = stages_seen["synth"], stages_seen["final"]
+            synth, final = stages_seen["synth"], stages_seen[args.ram_after]
             cells = [f"{synth[index]} / {final[index]}" for index in (1, 3, 5)]
             print(f"{ram:<56}{final[0]:>6}{cells[0]:>18}{cells[1]:>18}{cells[2]:>18}")
 

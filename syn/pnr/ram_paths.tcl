@@ -8,6 +8,10 @@ if {$stage eq "final"} {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
+} elseif {$stage eq "grt"} {
+  load_design 5_1_grt.odb 5_1_grt.sdc
+  set_propagated_clock [all_clocks]
+  estimate_parasitics -global_routing
 } elseif {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
 
@@ -29,7 +33,7 @@ if {$stage eq "final"} {
     }
   }
 } else {
-  error "PNR_RAM_STAGE must be synth or final, not $stage"
+  error "PNR_RAM_STAGE must be synth, grt or final, not $stage"
 }
 
 # RAM INSTANCES
