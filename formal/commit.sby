@@ -1,6 +1,3 @@
-# Ingress: the N-th accepted event beat leaves as the N-th slot with its own
-# fields, and slots never outnumber beats. Assumes beats held until accepted,
-# one reset sweep and no returned level credits. Bounded, depth 14.
 [tasks]
 prove
 cover
@@ -15,9 +12,10 @@ cover: depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_commit.sv --top qlb_ingress
-prep -top qlb_ingress
+read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb.f qlb_fv_commit.sv qlb_fv_commit_harness.sv --top qlb_fv_commit_harness
+prep -top qlb_fv_commit_harness
 
 [files]
 rtl ../rtl
 qlb_fv_commit.sv
+qlb_fv_commit_harness.sv
