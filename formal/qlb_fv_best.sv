@@ -1,218 +1,225 @@
-// Best search result against the summary it was given and the leaf words it should read.
+// Bests of the best tracker against the occupancy that the ladder holds.
 // Checkers read only some fields of the records they watch
 /* verilator lint_off UNUSEDSIGNAL */
 module qlb_fv_best
   import qlb_pkg::*;
 #(
-    parameter int CHECK_BOOK  = 0,  // simulation only, formal picks any
-    parameter int CHECK_SIDE  = 0,
-    parameter int CHECK_BLOCK = 0
+    parameter int CHECK_BOOK = 0,  // simulation only, formal picks any
+    parameter int CHECK_SIDE = 0,  // one proof task each
+    parameter int BASE_W     = PRICE_W - LEAF_W
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input occ_upd_t i_occ,
-    input logic [SUMMARY_W-1:0] i_base_leaf,
-    input logic [LEAF_BITS-1:0] i_read_leaf,  // leaf word the search encodes
-`ifdef FORMAL
-    input logic [LEAF_BITS-1:0] i_bid_mem[NUM_BOOKS*SUMMARY_BITS],
-    input logic [LEAF_BITS-1:0] i_ask_mem[NUM_BOOKS*SUMMARY_BITS],
-`endif
-    input logic i_valid,
-    input book_t i_book,
-    input side_e i_side,
-    input logic i_found,
-    input tick_t i_offset
+    input logic                                        i_clk,
+    input logic                                        i_rst_n,
+    // LADDER INPUT
+    input slot_meta_t                                  i_meta,
+    input lop_t                                        i_lop,
+    // LADDER OCCUPANCY
+    input logic        [     1:0][NUM_BOOKS-1:0][SUMMARY_BITS-1:0] i_summary,
+    input logic        [LEAF_BITS-1:0]                 i_bid_leaf[NUM_BOOKS*SUMMARY_BITS],
+    input logic        [LEAF_BITS-1:0]                 i_ask_leaf[NUM_BOOKS*SUMMARY_BITS],
+    input logic        [NUM_BOOKS-1:0][BASE_W-1:0]     i_base,       // window base in leaf words
+    // BEST TRACKER
+    input logic        [NUM_BOOKS-1:0][1:0]            i_best_valid,
+    input tick_t       [NUM_BOOKS-1:0][1:0]            i_best_offset,
+    input price_t      [NUM_BOOKS-1:0]                 i_best_base,
+    input logic        [     1:0][NUM_BOOKS-1:0]       i_window,     // flags of the slot in stage 4
+    input slot_meta_t                                  i_commit_meta,
+    input book_token_t                                 i_token
 );
+
+  localparam int DELAY = 4;  // ladder summary to the tracker's committed state
 
   typedef logic [SUMMARY_BITS-1:0] summary_t;
   typedef logic [LEAF_BITS-1:0] leaf_t;
   typedef logic [SUMMARY_W-1:0] block_index_t;
   typedef logic [LEAF_W-1:0] bit_index_t;
 
-  // CHECKED BOOK, SIDE AND BLOCK
-  book_t        check_book;
-  side_e        check_side;
-  block_index_t check_block;
+  typedef struct packed {
+    logic   found;
+    price_t price;
+  } best_t;
+
+  // CHECKED BOOK AND SIDE
+  book_t check_book;
+  side_e check_side;
 
 `ifdef FORMAL
-  // Unreset flops that hold their value start from any state, which makes
-  // them the symbolic constants of the proof.
-  book_t        any_book_r;
-  side_e        any_side_r;
-  block_index_t any_block_r;
+  // An unreset flop that holds its value starts from any state, which makes
+  // it the symbolic book of the proof.
+  book_t any_book_r;
 
   always_ff @(posedge i_clk) begin
-    any_book_r  <= any_book_r;
-    any_side_r  <= any_side_r;
-    any_block_r <= any_block_r;
+    any_book_r <= any_book_r;
   end
 
-  assign check_book  = any_book_r;
-  assign check_side  = any_side_r;
-  assign check_block = any_block_r;
+  assign check_book = any_book_r;
 `else
-  assign check_book  = book_t'(CHECK_BOOK);
-  assign check_side  = side_e'(CHECK_SIDE);
-  assign check_block = block_index_t'(CHECK_BLOCK);
+  assign check_book = book_t'(CHECK_BOOK);
 `endif
+  assign check_side = side_e'(CHECK_SIDE);
 
-  // UPDATE PIPELINE
-  // Summary and base of each update, lined up with the leaf encode two
-  // cycles later.
-  logic         [1:0] valid_r;
-  book_t        [1:0] book_r;
-  side_e        [1:0] side_r;
-  summary_t     [1:0] summary_r;
-  block_index_t [1:0] base_r;
+  // LADDER STATE
+  // The leaf RAM takes the word of an op one cycle after the summary flops
+  // take its bit, so the summary is registered once to line up. The base is
+  // taken as the op classified two cycles before the summary saw it, because
+  // a command sets it in its own slot, ahead of the ops of that slot.
+  localparam int BASE_LAG = 3;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[0], i_occ.valid};
-    end
-  end
+  summary_t                          summary_r;
+  logic     [BASE_LAG-1:0][BASE_W-1:0] base_lag_r;
+  logic     [  BASE_W-1:0]             base_r;
 
   always_ff @(posedge i_clk) begin
-    book_r    <= {book_r[0], i_occ.book};
-    side_r    <= {side_r[0], i_occ.side};
-    summary_r <= {summary_r[0], i_occ.summary};
-    base_r    <= {base_r[0], i_base_leaf};
+    summary_r  <= i_summary[check_side][check_book];
+    base_lag_r <= {base_lag_r[BASE_LAG-2:0], i_base[check_book]};
   end
 
-  // EXPECTED RESULT
-  // Offsets count from the window base. The bid best is the highest one.
-  logic         expect_found;
-  block_index_t expect_block;
-  block_index_t expect_position;
-  bit_index_t   expect_bit;
-  logic         leaf_any;
+  assign base_r = base_lag_r[BASE_LAG-1];
+
+  leaf_t [SUMMARY_BITS-1:0] leaf;
 
   always_comb begin
-    expect_found    = 1'b0;
-    expect_block    = '0;
-    expect_position = '0;
+    for (int block = 0; block < SUMMARY_BITS; block++) begin
+      leaf[block] = (check_side == SIDE_ASK) ? i_ask_leaf[{check_book, block_index_t'(block)}]
+          : i_bid_leaf[{check_book, block_index_t'(block)}];
+    end
+  end
+
+  // TRUE BEST
+  // A level is live when its summary bit and its leaf bit are both set. The
+  // bid best is the live level furthest from the window base, the ask best
+  // the nearest.
+  best_t        ladder_best;
+  block_index_t base_block;
+  block_index_t best_block;
+  block_index_t best_position;
+  bit_index_t   best_bit;
+
+  always_comb begin
+    logic block_found;
+    logic bit_found;
+    base_block    = base_r[SUMMARY_W-1:0];
+    block_found   = 1'b0;
+    best_block    = '0;
+    best_position = '0;
     for (int position = 0; position < SUMMARY_BITS; position++) begin
       block_index_t block;
-      block = block_index_t'(position) + base_r[1];
-      if (summary_r[1][block]) begin
-        if ((side_r[1] == SIDE_BID) || !expect_found) begin
-          expect_block    = block;
-          expect_position = block_index_t'(position);
+      block = base_block + block_index_t'(position);
+      if (summary_r[block] && (leaf[block] != '0)) begin
+        if ((check_side == SIDE_BID) || !block_found) begin
+          best_block    = block;
+          best_position = block_index_t'(position);
         end
-        expect_found = 1'b1;
+        block_found = 1'b1;
       end
     end
 
-    leaf_any   = 1'b0;
-    expect_bit = '0;
+    bit_found = 1'b0;
+    best_bit  = '0;
     for (int position = 0; position < LEAF_BITS; position++) begin
-      if (i_read_leaf[position]) begin
-        if ((side_r[1] == SIDE_BID) || !leaf_any) begin
-          expect_bit = bit_index_t'(position);
+      if (leaf[best_block][position]) begin
+        if ((check_side == SIDE_BID) || !bit_found) begin
+          best_bit = bit_index_t'(position);
         end
-        leaf_any = 1'b1;
+        bit_found = 1'b1;
       end
     end
+
+    ladder_best.found = block_found;
+    ladder_best.price = block_found ? ({base_r, LEAF_W'(0)} + PRICE_W'({best_position, best_bit}))
+        : '0;
   end
 
-  logic  result_valid_r;
-  book_t result_book_r;
-  side_e result_side_r;
-  logic  result_found_r;
-  logic  result_leaf_any_r;
-  tick_t result_offset_r;
+  // The true best of each cycle is kept until the tracker's state of that
+  // cycle is committed, DELAY - 1 cycles later.
+  // The lagged base is first valid in the fourth cycle after reset.
+  best_t [DELAY-2:0] ladder_best_r;
+  logic  [DELAY-2:0] ladder_live_r;
+  logic  [BASE_LAG-1:0] state_live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      result_valid_r <= 1'b0;
+      state_live_r  <= '0;
+      ladder_live_r <= '0;
     end else begin
-      result_valid_r <= valid_r[1];
+      state_live_r  <= {state_live_r[BASE_LAG-2:0], 1'b1};
+      ladder_live_r <= {ladder_live_r[DELAY-3:0], state_live_r[BASE_LAG-1]};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    result_book_r   <= book_r[1];
-    result_side_r   <= side_r[1];
-    result_found_r    <= expect_found;
-    result_leaf_any_r <= leaf_any;
-    result_offset_r <= expect_found ? {expect_position, expect_bit} : '0;
+    ladder_best_r <= {ladder_best_r[DELAY-3:0], ladder_best};
   end
 
-  // SHADOW OCCUPANCY
-  // Summary of the checked book and side, and the newest leaf word of the
-  // checked block, both as they stand after each update and lined up with
-  // its leaf encode
-  logic           occ_checked;
-  logic           block_update;
-  summary_t       shadow_summary_r;
-  leaf_t          shadow_leaf_r;
-  leaf_t          shadow_leaf_nxt;
-  logic           leaf_written_r;
-  logic           leaf_written_nxt;
-  leaf_t    [1:0] after_leaf_r;
-  logic     [1:0] after_written_r;
+  best_t expect_best;
+  logic  expect_live;
 
-  assign occ_checked = i_occ.valid && (i_occ.book == check_book) && (i_occ.side == check_side);
-  assign block_update = occ_checked && (i_occ.leaf_index == check_block);
-  assign shadow_leaf_nxt = block_update ? i_occ.leaf : shadow_leaf_r;
-  assign leaf_written_nxt = leaf_written_r || block_update;
+  assign expect_best = ladder_best_r[DELAY-2];
+  assign expect_live = ladder_live_r[DELAY-2];
+
+  // TRACKER STATE
+  best_t tracker_best;
+
+  assign tracker_best.found = i_best_valid[check_book][check_side];
+  assign tracker_best.price = tracker_best.found
+      ? (i_best_base[check_book] + PRICE_W'(i_best_offset[check_book][check_side])) : '0;
+
+  // TOKEN
+  // A token is registered from the same next state as the tracker, so it
+  // carries the state of its own cycle, with the window flags of its slot.
+  logic  [1:0] window_r;
+  logic        token_checked;
+  best_t       token_best;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shadow_summary_r <= '0;
-      leaf_written_r   <= 1'b0;
-      after_written_r  <= '0;
+    window_r[SIDE_BID] <= i_window[SIDE_BID][check_book];
+    window_r[SIDE_ASK] <= i_window[SIDE_ASK][check_book];
+  end
+
+  assign token_checked = i_token.valid && i_token.book_valid && (i_token.book == check_book)
+      && expect_live;
+
+  always_comb begin
+    if (check_side == SIDE_ASK) begin
+      token_best.found = i_token.ask_valid;
+      token_best.price = i_token.ask;
     end else begin
-      if (occ_checked) begin
-        shadow_summary_r <= i_occ.summary;
-      end
-      leaf_written_r  <= leaf_written_nxt;
-      after_written_r <= {after_written_r[0], leaf_written_nxt};
+      token_best.found = i_token.bid_valid;
+      token_best.price = i_token.bid;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    shadow_leaf_r <= shadow_leaf_nxt;
-    after_leaf_r  <= {after_leaf_r[0], shadow_leaf_nxt};
-  end
-
-  logic leaf_checked;
-
-  assign leaf_checked = valid_r[1] && expect_found && (book_r[1] == check_book)
-      && (side_r[1] == check_side) && (expect_block == check_block);
 
   // ENVIRONMENT
-  // Every summary the ladder sends is its running summary with the bit of
-  // the updated block following that block's leaf word. A clear of the book
-  // only drops summary bits, so any summary bit that the update does not set
-  // must have been set before or be clear.
-  logic env_summary;
-
-  assign env_summary = !occ_checked
-      || ((i_occ.summary[i_occ.leaf_index] == (|i_occ.leaf))
-      && (((i_occ.summary & ~shadow_summary_r) & ~(summary_t'(1) << i_occ.leaf_index)) == '0));
-
-  // LEAF RAM WORD
-  // The RAM takes a word one cycle after it arrives, so it holds the shadow
-  // of the cycle before.
-  leaf_t shadow_leaf_d_r;
-  logic  leaf_written_d_r;
+  // The order table sends a slot at most every other cycle, and the ops of a
+  // slot in its two cycles, on one side, with only the add of a price-moving
+  // modify in the second cycle.
+  logic  meta_r;
+  logic  lop_r;
+  side_e lop_side_r;
+  logic  env_spacing;
+  logic  env_op_slot;
+  logic  env_op_side;
+  logic  env_second_add;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      leaf_written_d_r <= 1'b0;
+      meta_r <= 1'b0;
+      lop_r  <= 1'b0;
     end else begin
-      leaf_written_d_r <= leaf_written_r;
+      meta_r <= i_meta.valid;
+      lop_r  <= i_lop.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    shadow_leaf_d_r <= shadow_leaf_r;
+    lop_side_r <= i_lop.side;
   end
 
-  // The offset is compared only over a live leaf word. a_leaf_occupied shows
-  // that the leaf word of any block holds when the search picks it.
+  assign env_spacing    = !(meta_r && i_meta.valid);
+  assign env_op_slot    = !i_lop.valid || i_meta.valid || meta_r;
+  assign env_op_side    = !(i_lop.valid && lop_r && meta_r) || (i_lop.side == lop_side_r);
+  assign env_second_add = !(i_lop.valid && !i_meta.valid) || (i_lop.count_delta == 2'sd1);
+
   // ASSERTIONS
   // Left unguarded because Yosys reads with SYNTHESIS defined, and a checker
   // is never synthesized.
@@ -225,53 +232,61 @@ module qlb_fv_best
 
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
-  m_checked_side :
-  assume property (@(posedge i_clk) check_side == i_side);
+`endif
+  m_spacing :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_spacing);
+  m_op_slot :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_op_slot);
+  m_op_side :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_op_side);
+  m_second_add :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_second_add);
 
-  // Induction strengthening on the leaf RAM word of the checked block
-  leaf_t mem_word;
+  // COVERS
+  logic  slide_commit_r;
+  logic  token_seen_r;
+  best_t token_best_r;
 
-  assign mem_word = (check_side == SIDE_ASK) ? i_ask_mem[{check_book, check_block}]
-      : i_bid_mem[{check_book, check_block}];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slide_commit_r <= 1'b0;
+      token_seen_r   <= 1'b0;
+    end else begin
+      slide_commit_r <= i_commit_meta.valid && i_commit_meta.bcmd.valid && i_commit_meta.bcmd.ok
+          && (i_commit_meta.bcmd.kind == BCMD_SLIDE) && (i_commit_meta.bcmd.book == check_book);
+      if (token_checked) begin
+        token_seen_r <= 1'b1;
+      end
+    end
+  end
 
-  a_mem_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !leaf_written_d_r || (mem_word == shadow_leaf_d_r));
-  a_summary_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !shadow_summary_r[check_block] || (leaf_written_r && (shadow_leaf_r != '0)));
-`endif  m_summary :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_summary);
-  m_own_side :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_occ.valid || (i_occ.side == i_side));
+  always_ff @(posedge i_clk) begin
+    if (token_checked) begin
+      token_best_r <= token_best;
+    end
+  end
 
-  a_result :
+  logic worse_best;
+
+  assign worse_best = (check_side == SIDE_BID) ? (token_best.price < token_best_r.price)
+      : (token_best.price > token_best_r.price);
+
+  a_best_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid == result_valid_r) && (!i_valid || ((i_book == result_book_r)
-      && (i_side == result_side_r) && (i_found == result_found_r)
-      && (!result_leaf_any_r || (i_offset == result_offset_r)))));
-  a_leaf_word :
+      !expect_live || (tracker_best == expect_best));
+  a_token_best :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !leaf_checked || (after_written_r[1] && (i_read_leaf == after_leaf_r[1])));
-  a_leaf_occupied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !leaf_checked || leaf_any);
+      !token_checked || (window_r[check_side] ? !token_best.found : (token_best == expect_best)));
+
+
+  c_slide_shift :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      slide_commit_r && expect_live && tracker_best.found);
+  c_next_best :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_checked && token_seen_r && token_best_r.found && token_best.found && worse_best);
+  c_waiting :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) token_checked && window_r[check_side]);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
-
-bind qlb_best_search qlb_fv_best u_fv_best (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_occ      (i_occ),
-    .i_base_leaf(i_base_leaf),
-    .i_read_leaf(read_leaf),
-`ifdef FORMAL
-    .i_bid_mem  (u_leaf.mem_r),
-    .i_ask_mem  (u_leaf.mem_r),
-`endif
-    .i_valid    (o_valid),
-    .i_book     (o_book),
-    .i_side     (SIDE),
-    .i_found    (o_found),
-    .i_offset   (o_offset)
-);
