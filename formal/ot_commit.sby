@@ -1,7 +1,3 @@
-# Order table: every slot gives exactly one slot output with its feed,
-# sequence, verdict and book, and an event beat exactly when it applies to a
-# book. Assumes slots two cycles apart after the reset sweep. The row datapath
-# is kept. Full proof by k-induction.
 [options]
 mode prove
 depth 8

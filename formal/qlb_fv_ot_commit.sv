@@ -10,8 +10,7 @@ module qlb_fv_ot_commit
     input logic       i_rst_n,
     input slot_t      i_slot,
     input logic       i_init_done,
-    input slot_meta_t i_meta,
-    input slide_req_t i_slide_req
+    input slot_meta_t i_meta
 );
 
   typedef struct packed {
@@ -86,21 +85,19 @@ module qlb_fv_ot_commit
 `endif  m_slot :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_slot);
 
-  // The ladder sends no slides here, so the walk only retires entries
-  m_no_slide :
-  assume property (@(posedge i_clk) !i_slide_req.valid);
-
   a_commit_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_match);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
+// Simulation binds the checker from the testbench
+`ifdef FORMAL
 bind qlb_order_table qlb_fv_ot_commit u_fv_ot_commit (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_slot     (i_slot),
     .i_init_done(o_init_done),
-    .i_meta     (o_meta),
-    .i_slide_req(i_slide_req)
+    .i_meta     (o_meta)
 );
+`endif
