@@ -179,6 +179,25 @@ is missing, or older than the binary or the stimulus file, fails. Both runs use
 as many jobs as the machine has cores, and ``make tb-test`` starts the cases
 with the longest stimulus first.
 
+Formal checkers in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers of the best, best_search, commit and ot_commit proofs are
+compiled into the testbench and bound into the full-size design, so their
+assertions run in every case. Verilator has no symbolic constants, so two of
+them take another form in simulation:
+
+* the best checker has one instance for each book and side instead of a
+  symbolic book;
+* the commit checker keeps every accepted beat in a queue, and compares each
+  slot with the oldest, instead of keeping the N-th beat. It keeps every live
+  order in an associative array keyed by book and order ID, instead of the
+  state of one symbolic order, so the ops of every slot are checked.
+
+The assumptions of the proofs act as checks there. The checker files are not
+among the make dependencies of the testbench binary, so a change to one of
+them needs a clean build (``rm -rf build/tb``).
+
 Soak cases
 ----------
 

@@ -4,9 +4,12 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 14
+prove: depth 15
 cover: mode cover
-cover: depth 14
+cover: depth 15
+# Writing the VCD of a cover trace takes the solver minutes with the table RAMs
+# as arrays, so the task keeps only the witness file.
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

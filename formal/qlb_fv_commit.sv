@@ -22,7 +22,8 @@ module qlb_fv_commit
     // ORDER TABLE
     input slot_meta_t            i_meta,
     input lop_t                  i_lop,
-    input cnt_evt_t              i_cnt
+    input cnt_evt_t              i_cnt,
+    input logic                  i_walk_active
 );
 
   localparam int INDEX_W = 5;
@@ -377,6 +378,7 @@ module qlb_fv_commit
   /* verilator lint_off BLKSEQ */
   always @(posedge i_clk) begin
     key_t dropped[$];
+    dropped.delete();
     if (!i_rst_n) begin
       orders.delete();
     end else if (out_rec.valid) begin
@@ -528,8 +530,8 @@ module qlb_fv_commit
 
   c_price_move :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) own_second_r && expect_second_r.valid);
-  c_walked_op :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) own_event && i_lop.valid && i_lop.walked);
+  c_walk_op :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) own_event && i_lop.valid && i_walk_active);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -86,7 +86,8 @@ module qlb_fv_commit_harness
       .i_slot      (slot),
       .i_meta      (ot_meta),
       .i_lop       (ot_lop),
-      .i_cnt       (ot_cnt)
+      .i_cnt        (ot_cnt),
+      .i_walk_active(walk_active)
   );
 
 endmodule

@@ -91,7 +91,8 @@ bind qlb_top qlb_fv_commit u_fv_commit (
     .i_slot      (slot),
     .i_meta      (ot_meta),
     .i_lop       (ot_lop),
-    .i_cnt       (cnt[2])
+    .i_cnt        (cnt[2]),
+    .i_walk_active(walk_active)
 );
 
 bind qlb_order_table qlb_fv_ot_commit u_fv_ot_commit (
