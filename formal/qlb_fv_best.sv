@@ -4,27 +4,27 @@
 module qlb_fv_best
   import qlb_pkg::*;
 #(
-    parameter int CHECK_BOOK = 0,  // simulation only, formal picks any
-    parameter int CHECK_SIDE = 0,  // one proof task each
+    parameter int CHECK_BOOK = 0,                // simulation only, formal picks any
+    parameter int CHECK_SIDE = 0,                // one proof task each
     parameter int BASE_W     = PRICE_W - LEAF_W
 ) (
-    input logic                                        i_clk,
-    input logic                                        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // LADDER INPUT
-    input slot_meta_t                                  i_meta,
-    input lop_t                                        i_lop,
+    input slot_meta_t i_meta,
+    input lop_t i_lop,
     // LADDER OCCUPANCY
-    input logic        [     1:0][NUM_BOOKS-1:0][SUMMARY_BITS-1:0] i_summary,
-    input logic        [LEAF_BITS-1:0]                 i_bid_leaf[NUM_BOOKS*SUMMARY_BITS],
-    input logic        [LEAF_BITS-1:0]                 i_ask_leaf[NUM_BOOKS*SUMMARY_BITS],
-    input logic        [NUM_BOOKS-1:0][BASE_W-1:0]     i_base,       // window base in leaf words
+    input logic [1:0][NUM_BOOKS-1:0][SUMMARY_BITS-1:0] i_summary,
+    input logic [LEAF_BITS-1:0] i_bid_leaf[NUM_BOOKS*SUMMARY_BITS],
+    input logic [LEAF_BITS-1:0] i_ask_leaf[NUM_BOOKS*SUMMARY_BITS],
+    input logic [NUM_BOOKS-1:0][BASE_W-1:0] i_base,  // window base in leaf words
     // BEST TRACKER
-    input logic        [NUM_BOOKS-1:0][1:0]            i_best_valid,
-    input tick_t       [NUM_BOOKS-1:0][1:0]            i_best_offset,
-    input price_t      [NUM_BOOKS-1:0]                 i_best_base,
-    input logic        [     1:0][NUM_BOOKS-1:0]       i_window,     // flags of the slot in stage 4
-    input slot_meta_t                                  i_commit_meta,
-    input book_token_t                                 i_token
+    input logic [NUM_BOOKS-1:0][1:0] i_best_valid,
+    input tick_t [NUM_BOOKS-1:0][1:0] i_best_offset,
+    input price_t [NUM_BOOKS-1:0] i_best_base,
+    input logic [1:0][NUM_BOOKS-1:0] i_window,  // flags of the slot in stage 4
+    input slot_meta_t i_commit_meta,
+    input book_token_t i_token
 );
 
   localparam int DELAY = 4;  // ladder summary to the tracker's committed state
@@ -65,7 +65,7 @@ module qlb_fv_best
   // a command sets it in its own slot, ahead of the ops of that slot.
   localparam int BASE_LAG = 3;
 
-  summary_t                          summary_r;
+  summary_t                            summary_r;
   logic     [BASE_LAG-1:0][BASE_W-1:0] base_lag_r;
   logic     [  BASE_W-1:0]             base_r;
 
@@ -134,8 +134,8 @@ module qlb_fv_best
   // cycle is committed, DELAY - 1 cycles later.
   // The lagged base is first valid in the fourth cycle after reset.
   best_t [DELAY-2:0] ladder_best_r;
-  logic  [DELAY-2:0] ladder_live_r;
-  logic  [BASE_LAG-1:0] state_live_r;
+  logic [DELAY-2:0] ladder_live_r;
+  logic [BASE_LAG-1:0] state_live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,8 +232,7 @@ module qlb_fv_best
 
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
-`endif
-  m_spacing :
+`endif  m_spacing :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_spacing);
   m_op_slot :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_op_slot);

@@ -4,34 +4,34 @@ module qlb_fv_best_harness
 #(
     parameter int CHECK_SIDE = 0
 ) (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input slot_meta_t           i_meta,
-    input lop_t                 i_lop,
-    input rb_add_t              i_rb_add,
-    input walk_done_t           i_walk_done,
-    input logic   [GUARD_W-1:0] i_guard_slots,
-    input logic                 i_lvl_tready
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input slot_meta_t               i_meta,
+    input lop_t                     i_lop,
+    input rb_add_t                  i_rb_add,
+    input walk_done_t               i_walk_done,
+    input logic       [GUARD_W-1:0] i_guard_slots,
+    input logic                     i_lvl_tready
 );
 
-  slot_meta_t                          ld_meta;
-  lvl_upd_t                            ld_upd;
-  occ_upd_t                            ld_occ;
-  occ_upd_t                            ld_slide_occ;
-  cnt_evt_t                            ld_cnt;
-  slide_req_t                          slide_req;
-  snap_t                               snap;
-  logic                                fold_credit;
-  logic       [     1:0][NUM_BOOKS-1:0] window;
-  logic                                slot_hold;
-  cmd_done_t                           slide_cmd_done;
-  book_vec_t                           slide_pending;
-  logic                                lvl_tvalid;
-  logic       [LVL_DATA_W-1:0]         lvl_tdata;
-  logic       [LVL_USER_W-1:0]         lvl_tuser;
-  logic       [           1:0]         lvl_credit;
-  book_token_t                         book_token;
-  book_vec_t                           stale;
+  slot_meta_t                                  ld_meta;
+  lvl_upd_t                                    ld_upd;
+  occ_upd_t                                    ld_occ;
+  occ_upd_t                                    ld_slide_occ;
+  cnt_evt_t                                    ld_cnt;
+  slide_req_t                                  slide_req;
+  snap_t                                       snap;
+  logic                                        fold_credit;
+  logic        [           1:0][NUM_BOOKS-1:0] window;
+  logic                                        slot_hold;
+  cmd_done_t                                   slide_cmd_done;
+  book_vec_t                                   slide_pending;
+  logic                                        lvl_tvalid;
+  logic        [LVL_DATA_W-1:0]                lvl_tdata;
+  logic        [LVL_USER_W-1:0]                lvl_tuser;
+  logic        [           1:0]                lvl_credit;
+  book_token_t                                 book_token;
+  book_vec_t                                   stale;
 
   qlb_ladder u_ladder (
       .i_clk           (i_clk),

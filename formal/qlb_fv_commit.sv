@@ -4,26 +4,26 @@
 module qlb_fv_commit
   import qlb_pkg::*;
 #(
-    parameter int        LATENCY     = 4,  // slot into the order table to its slot meta
-    parameter int        CREDIT_W    = $clog2(LVL_FIFO_DEPTH + 3)
+    parameter int LATENCY = 4,  // slot into the order table to its slot meta
+    parameter int CREDIT_W = $clog2(LVL_FIFO_DEPTH + 3)
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
+    input logic                       i_clk,
+    input logic                       i_rst_n,
     // EVENT PORT
-    input logic                  i_ev_tvalid,
-    input logic                  i_ev_tready,
-    input logic  [EV_DATA_W-1:0] i_ev_tdata,
-    input logic  [EV_USER_W-1:0] i_ev_tuser,
-    input logic  [          1:0] i_ev_tid,
+    input logic                       i_ev_tvalid,
+    input logic                       i_ev_tready,
+    input logic       [EV_DATA_W-1:0] i_ev_tdata,
+    input logic       [EV_USER_W-1:0] i_ev_tuser,
+    input logic       [          1:0] i_ev_tid,
     // INGRESS
-    input logic  [          1:0] i_lvl_credit,
-    input logic  [ CREDIT_W-1:0] i_credit,      // credits ingress holds
-    input slot_t                 i_slot,
+    input logic       [          1:0] i_lvl_credit,
+    input logic       [ CREDIT_W-1:0] i_credit,      // credits ingress holds
+    input slot_t                      i_slot,
     // ORDER TABLE
-    input slot_meta_t            i_meta,
-    input lop_t                  i_lop,
-    input cnt_evt_t              i_cnt,
-    input logic                  i_walk_active
+    input slot_meta_t                 i_meta,
+    input lop_t                       i_lop,
+    input cnt_evt_t                   i_cnt,
+    input logic                       i_walk_active
 );
 
   localparam int INDEX_W = 5;
@@ -172,21 +172,21 @@ module qlb_fv_commit
   slot_rec_t               out_rec;
 
   always_comb begin
-    slot_rec           = '0;
-    slot_rec.valid     = i_slot.valid;
-    slot_rec.feed      = i_slot.feed;
-    slot_rec.seq       = i_slot.seq;
-    slot_rec.seq_ok    = i_slot.seq_ok;
-    slot_rec.apply     = i_slot.apply;
-    slot_rec.book      = i_slot.book;
-    slot_rec.ev_type   = i_slot.ev_type;
-    slot_rec.order_id  = i_slot.order_id;
+    slot_rec = '0;
+    slot_rec.valid = i_slot.valid;
+    slot_rec.feed = i_slot.feed;
+    slot_rec.seq = i_slot.seq;
+    slot_rec.seq_ok = i_slot.seq_ok;
+    slot_rec.apply = i_slot.apply;
+    slot_rec.book = i_slot.book;
+    slot_rec.ev_type = i_slot.ev_type;
+    slot_rec.order_id = i_slot.order_id;
     slot_rec.drop      = i_slot.bcmd.valid && i_slot.bcmd.ok
         && ((i_slot.bcmd.kind == BCMD_ADD_INSTR) || (i_slot.bcmd.kind == BCMD_REMOVE_INSTR));
     slot_rec.drop_book = i_slot.bcmd.book;
-    slot_rec.side      = i_slot.side;
-    slot_rec.price     = i_slot.price;
-    slot_rec.qty       = i_slot.qty;
+    slot_rec.side = i_slot.side;
+    slot_rec.price = i_slot.price;
+    slot_rec.qty = i_slot.qty;
   end
 
   always_ff @(posedge i_clk) begin
@@ -219,25 +219,25 @@ module qlb_fv_commit
   // hold it, updated in the cycle each slot leaves the order table. An add
   // refused as FULL is taken from the table's count, because whether the table
   // has room depends on every other order.
-  logic   live_r;
-  side_e  side_r;
-  price_t price_r;
-  qty_t   qty_r;
+  logic      live_r;
+  side_e     side_r;
+  price_t    price_r;
+  qty_t      qty_r;
 
-  logic   live_before;
-  logic   own_event;
-  logic   own_clear;
-  logic   table_full;
-  logic   live_nxt;
-  side_e  side_nxt;
-  price_t price_nxt;
-  qty_t   qty_nxt;
+  logic      live_before;
+  logic      own_event;
+  logic      own_clear;
+  logic      table_full;
+  logic      live_nxt;
+  side_e     side_nxt;
+  price_t    price_nxt;
+  qty_t      qty_nxt;
 
-  lop_t       expect_first;
-  lop_t       expect_second;
-  logic       expect_err;
-  cnt_code_e  expect_code;
-  logic       full_allowed;
+  lop_t      expect_first;
+  lop_t      expect_second;
+  logic      expect_err;
+  cnt_code_e expect_code;
+  logic      full_allowed;
 
   function automatic lop_t level_op(book_t book, side_e side, price_t price, qty_delta_t qty_delta,
                                     logic signed [1:0] count_delta);
@@ -258,7 +258,7 @@ module qlb_fv_commit
       && (out_rec.order_id == check_id);
   assign own_clear   = out_rec.valid && out_rec.apply && (out_rec.book == check_book)
       && (out_rec.ev_type == EV_CLEAR);
-  assign table_full  = i_cnt.valid && (i_cnt.code == CNT_FULL);
+  assign table_full = i_cnt.valid && (i_cnt.code == CNT_FULL);
 
   always_comb begin
     qty_delta_t old_qty;
@@ -509,8 +509,7 @@ module qlb_fv_commit
 
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
-`endif
-  m_hold :
+`endif  m_hold :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_hold);
   m_credit :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_credit);

@@ -74,18 +74,18 @@ module qlb_fv_commit_harness
   );
 
   qlb_fv_commit u_fv_commit (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ev_tvalid (i_ev_tvalid),
-      .i_ev_tready (ev_tready),
-      .i_ev_tdata  (i_ev_tdata),
-      .i_ev_tuser  (i_ev_tuser),
-      .i_ev_tid    (i_ev_tid),
-      .i_lvl_credit(i_lvl_credit),
-      .i_credit    (u_ingress.credit_r),
-      .i_slot      (slot),
-      .i_meta      (ot_meta),
-      .i_lop       (ot_lop),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ev_tvalid  (i_ev_tvalid),
+      .i_ev_tready  (ev_tready),
+      .i_ev_tdata   (i_ev_tdata),
+      .i_ev_tuser   (i_ev_tuser),
+      .i_ev_tid     (i_ev_tid),
+      .i_lvl_credit (i_lvl_credit),
+      .i_credit     (u_ingress.credit_r),
+      .i_slot       (slot),
+      .i_meta       (ot_meta),
+      .i_lop        (ot_lop),
       .i_cnt        (ot_cnt),
       .i_walk_active(walk_active)
   );

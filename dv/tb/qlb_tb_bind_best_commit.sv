@@ -4,20 +4,20 @@ module qlb_tb_bind_best_commit
 #(
     parameter int BASE_W = PRICE_W - LEAF_W
 ) (
-    input logic                                              i_clk,
-    input logic                                              i_rst_n,
-    input slot_meta_t                                        i_meta,
-    input lop_t                                              i_lop,
-    input logic        [     1:0][NUM_BOOKS-1:0][SUMMARY_BITS-1:0] i_summary,
-    input logic        [LEAF_BITS-1:0]                       i_bid_leaf[NUM_BOOKS*SUMMARY_BITS],
-    input logic        [LEAF_BITS-1:0]                       i_ask_leaf[NUM_BOOKS*SUMMARY_BITS],
-    input logic        [NUM_BOOKS-1:0][BASE_W-1:0]           i_base,
-    input logic        [NUM_BOOKS-1:0][1:0]                  i_best_valid,
-    input tick_t       [NUM_BOOKS-1:0][1:0]                  i_best_offset,
-    input price_t      [NUM_BOOKS-1:0]                       i_best_base,
-    input logic        [     1:0][NUM_BOOKS-1:0]             i_window,
-    input slot_meta_t                                        i_commit_meta,
-    input book_token_t                                       i_token
+    input logic i_clk,
+    input logic i_rst_n,
+    input slot_meta_t i_meta,
+    input lop_t i_lop,
+    input logic [1:0][NUM_BOOKS-1:0][SUMMARY_BITS-1:0] i_summary,
+    input logic [LEAF_BITS-1:0] i_bid_leaf[NUM_BOOKS*SUMMARY_BITS],
+    input logic [LEAF_BITS-1:0] i_ask_leaf[NUM_BOOKS*SUMMARY_BITS],
+    input logic [NUM_BOOKS-1:0][BASE_W-1:0] i_base,
+    input logic [NUM_BOOKS-1:0][1:0] i_best_valid,
+    input tick_t [NUM_BOOKS-1:0][1:0] i_best_offset,
+    input price_t [NUM_BOOKS-1:0] i_best_base,
+    input logic [1:0][NUM_BOOKS-1:0] i_window,
+    input slot_meta_t i_commit_meta,
+    input book_token_t i_token
 );
 
   // EVERY BOOK AND SIDE
@@ -79,18 +79,18 @@ bind qlb_best_search qlb_fv_best_search u_fv_best_search (
 );
 
 bind qlb_top qlb_fv_commit u_fv_commit (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_ev_tvalid (i_ev_tvalid),
-    .i_ev_tready (o_ev_tready),
-    .i_ev_tdata  (i_ev_tdata),
-    .i_ev_tuser  (i_ev_tuser),
-    .i_ev_tid    (i_ev_tid),
-    .i_lvl_credit(lvl_credit),
-    .i_credit    (u_ingress.credit_r),
-    .i_slot      (slot),
-    .i_meta      (ot_meta),
-    .i_lop       (ot_lop),
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_ev_tvalid  (i_ev_tvalid),
+    .i_ev_tready  (o_ev_tready),
+    .i_ev_tdata   (i_ev_tdata),
+    .i_ev_tuser   (i_ev_tuser),
+    .i_ev_tid     (i_ev_tid),
+    .i_lvl_credit (lvl_credit),
+    .i_credit     (u_ingress.credit_r),
+    .i_slot       (slot),
+    .i_meta       (ot_meta),
+    .i_lop        (ot_lop),
     .i_cnt        (cnt[2]),
     .i_walk_active(walk_active)
 );
