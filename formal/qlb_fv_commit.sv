@@ -382,10 +382,14 @@ module qlb_fv_commit
     if (!i_rst_n) begin
       orders.delete();
     end else if (out_rec.valid) begin
-      foreach (orders[key]) begin
-        if ((out_rec.drop && (key[ORDER_ID_W+:BOOK_W] == out_rec.drop_book))
-            || (own_clear && (key[ORDER_ID_W+:BOOK_W] == out_rec.book))) begin
-          dropped.push_back(key);
+      // The table is walked only for a slot that empties a book, because a
+      // walk in every slot is too slow with the table full.
+      if (out_rec.drop || own_clear) begin
+        foreach (orders[key]) begin
+          if ((out_rec.drop && (key[ORDER_ID_W+:BOOK_W] == out_rec.drop_book))
+              || (own_clear && (key[ORDER_ID_W+:BOOK_W] == out_rec.book))) begin
+            dropped.push_back(key);
+          end
         end
       end
       foreach (dropped[i]) begin
