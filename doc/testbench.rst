@@ -179,6 +179,33 @@ is missing, or older than the binary or the stimulus file, fails. Both runs use
 as many jobs as the machine has cores, and ``make tb-test`` starts the cases
 with the longest stimulus first.
 
+Formal checkers in the testbench
+--------------------------------
+
+The delta and scheduler checkers of the formal proofs are bound into
+``qlb_top`` by ``dv/tb/qlb_tb_bind_delta.sv``, so every case runs them at full
+size. The bank, stamp and dispatch-rule checkers follow every strike and keep
+their state in arrays indexed by strike. The bound checker follows one strike,
+strike 0 unless ``+fv_bound_strike=N`` is given, and the port checker follows
+one dispatch lane at a time, the next one whenever the last has left. The
+``m_*`` assumptions run as checks of what the design and the testbench give,
+with three exceptions where the testbench does not keep the proof's
+environment:
+
+* the consumer model holds ``i_dlt_tready`` low for any number of cycles, so
+  the port checker drops a watched beat when the consumer stalls past
+  READY_GAP instead of assuming ``m_ready``;
+* the host model does not keep quiet while a strike waits, so the bound
+  checker drops a wait that a host push or write meets instead of assuming
+  ``m_quiet``;
+* the small-build bound of 8 cycles does not hold at full size, so the bound
+  checker runs with 2,112 cycles, the dispatch time of a 4,096-strike chain
+  at two strikes a cycle plus 64. It finds a dirty strike that is never
+  dispatched, not a late one.
+
+The testbench build does not list ``formal/`` among its sources, so a change
+to a checker needs ``build/tb`` removed before ``make tb-build``.
+
 Soak cases
 ----------
 

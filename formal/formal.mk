@@ -4,7 +4,7 @@
 SBY           ?= sby
 FORMAL_DIR    := formal
 FORMAL_BUILD  := $(BUILD)/formal
-FORMAL_PROOFS := level best commit ot_commit delta_beat delta_stamp sched_bound
+FORMAL_PROOFS := level best commit ot_commit delta_beat delta_bank sched_order delta_stamp sched_bound delta_port
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 

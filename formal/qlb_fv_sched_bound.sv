@@ -1,35 +1,37 @@
-// A strike that stays dirty after its refresh starts is dispatched within a bound.
+// A strike found dirty when its refresh starts is dispatched within a bound.
 // Checkers read only some fields of the records they watch
 /* verilator lint_off UNUSEDSIGNAL */
 module qlb_fv_sched_bound
   import qlb_pkg::*;
+  import qlb_sched_pkg::*;
 #(
-    parameter int BOUND = 8,  // cycles from refresh start to dispatch
+    parameter int BOUND = 8,  // cycles from refresh start to the dispatch decision
     parameter int CHECK_STRIKE = 0  // simulation only, formal picks any
 ) (
-    input logic                           i_clk,
-    input logic                           i_rst_n,
-    input mid_token_t                     i_token,
-    input logic                           i_scmd_valid,
-    input prm_wr_t                        i_prm_wr,
-    input logic         [  NUM_FEEDS-1:0] i_scmd_empty,
-    input book_vec_t                      i_restart,
-    input book_vec_t                      i_force,
-    input logic         [ NUM_BLOCKS-1:0] i_owner_valid,
-    input book_t        [ NUM_BLOCKS-1:0] i_owner,
-    input book_vec_t                      i_ready,
-    input ln_t          [  NUM_BOOKS-1:0] i_ln_s,
-    input book_vec_t                      i_bank,
-    input logic         [NUM_STRIKES-1:0] i_strike_valid,
-    input rail_e        [NUM_STRIKES-1:0] i_rail,
-    input logic                           i_win_wr,
-    input dispatch_t                      i_dispatch,
-    input dispatch_t                      i_dispatch_out,
-    input logic         [            1:0] i_dlt_credit,
-    input lane_result_t [  NUM_LANES-1:0] i_result
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic                               i_scmd_valid,
+    input prm_wr_t                            i_prm_wr,
+    input logic         [      NUM_FEEDS-1:0] i_scmd_empty,
+    input book_vec_t                          i_restart,
+    input book_vec_t                          i_force,
+    input logic         [     NUM_BLOCKS-1:0] i_owner_valid,
+    input book_t        [     NUM_BLOCKS-1:0] i_owner,
+    input book_vec_t                          i_ready,
+    input ln_t          [      NUM_BOOKS-1:0] i_ln_s,
+    input book_vec_t                          i_bank,
+    input logic         [    NUM_STRIKES-1:0] i_strike_valid,
+    input rail_e        [    NUM_STRIKES-1:0] i_rail,
+    input logic                               i_win_wr,
+    input logic         [       CREDIT_W-1:0] i_credit,
+    input dispatch_t                          i_dispatch,      // decided this cycle
+    input dispatch_t                          i_dispatch_out,  // sent to the lanes
+    input logic         [                1:0] i_dlt_credit,
+    input lane_result_t [      NUM_LANES-1:0] i_result
 );
 
   localparam int TIMER_W = $clog2(BOUND + 2);
+  localparam int HELD_W = $clog2(DLT_FIFO_DEPTH + 1);
 
   // CHECKED STRIKE
   strike_t check_strike;
@@ -45,7 +47,18 @@ module qlb_fv_sched_bound
 
   assign check_strike = any_strike_r;
 `else
-  assign check_strike = strike_t'(CHECK_STRIKE);
+  // Simulation follows one strike, CHECK_STRIKE or +fv_bound_strike=N
+  strike_t sim_strike;
+
+  initial begin
+    int strike;
+    if (!$value$plusargs("fv_bound_strike=%d", strike)) begin
+      strike = CHECK_STRIKE;
+    end
+    sim_strike = strike_t'(strike);
+  end
+
+  assign check_strike = sim_strike;
 `endif
 
   block_t check_block;
@@ -84,8 +97,10 @@ module qlb_fv_sched_bound
 
   // OBLIGATION
   // A refresh starts the cycle after the restart, when the new ln S and bank
-  // are in place. The start is only checked with no sched command waiting
-  // and the window of the active bank known.
+  // are in place. It is checked when it starts with no sched command waiting,
+  // the window of the active bank known and every delta credit back in the
+  // scheduler, which is the delta unit idle. A newer restart starts the count
+  // again.
   logic               restart_r;
   logic               force_r;
   logic               start;
@@ -117,7 +132,8 @@ module qlb_fv_sched_bound
   end
 
   assign start = restart_r && owned && i_ready[check_book] && (force_r || dirty)
-      && win_known_r[i_bank[check_book]] && (i_scmd_empty == '1);
+      && win_known_r[i_bank[check_book]] && (i_scmd_empty == '1)
+      && (i_credit == CREDIT_W'(DLT_FIFO_DEPTH));
 
   always_comb begin
     pending_nxt = pending_r;
@@ -129,8 +145,15 @@ module qlb_fv_sched_bound
     if (!owned || !i_ready[check_book] || !(forced_nxt || dirty) || dispatched) begin
       pending_nxt = 1'b0;
     end
+`ifndef FORMAL
+    // The testbench host does not keep quiet, so a wait it disturbs is dropped
+    if (i_scmd_valid || i_prm_wr.valid) begin
+      pending_nxt = 1'b0;
+    end
+`endif
   end
 
+  // The timer holds the cycles since the start, so at the dispatch it is the wait
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
@@ -139,8 +162,8 @@ module qlb_fv_sched_bound
     end else begin
       pending_r <= pending_nxt;
       forced_r  <= forced_nxt;
-      if (restart_r || !pending_r) begin
-        timer_r <= '0;
+      if (restart_r) begin
+        timer_r <= TIMER_W'(1);
       end else if (timer_r != '1) begin
         timer_r <= timer_r + 1'b1;
       end
@@ -148,26 +171,25 @@ module qlb_fv_sched_bound
   end
 
   // ENVIRONMENT
-  // Slot tokens come at most every other cycle. While a strike waits, the host
-  // pushes no sched command and writes no parameter, and the delta unit
-  // returns each credit in the cycle after its dispatch.
-  logic token_r;
-  logic env_token;
-  logic env_quiet;
-  logic env_credit;
-  logic env_result;
+  // Slot tokens come at most every other cycle. While the strike waits the
+  // host pushes no sched command and writes no parameter. The delta unit
+  // returns at most one credit for each dispatch it holds, and its results
+  // come from the lane of their parity.
+  logic [HELD_W:0]   held_r;
+  logic              env_quiet;
+  logic              env_credit;
+  logic              env_result;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      token_r <= 1'b0;
+      held_r <= '0;
     end else begin
-      token_r <= i_token.valid;
+      held_r <= held_r + (HELD_W + 1)'(i_dispatch_out.valid) - (HELD_W + 1)'(i_dlt_credit);
     end
   end
 
-  assign env_token  = !(i_token.valid && token_r);
   assign env_quiet  = !pending_r || (!i_scmd_valid && !i_prm_wr.valid);
-  assign env_credit = i_dlt_credit == 2'(i_dispatch_out.valid);
+  assign env_credit = (HELD_W + 1)'(i_dlt_credit) <= held_r;
 
   always_comb begin
     env_result = 1'b1;
@@ -182,55 +204,20 @@ module qlb_fv_sched_bound
   // Left unguarded because Yosys reads with SYNTHESIS defined, and a checker
   // is never synthesized.
 `ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  m_reset_first :
-  assume property (@(posedge i_clk) started_r || !i_rst_n);
-  m_reset_once :
-  assume property (@(posedge i_clk) !started_r || i_rst_n);
-`endif  m_token :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) env_token);
   m_quiet :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_quiet);
+`endif
   m_credit :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_credit);
   m_result :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) env_result);
 
   a_dispatch_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pending_r || (32'(timer_r) < BOUND));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pending_r || (32'(timer_r) <= BOUND));
 
-  c_wait :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && (32'(timer_r) == BOUND - 2));
-  c_dispatch :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && dispatched);
+  c_bound :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      pending_r && dispatched && (32'(timer_r) == BOUND));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
-
-bind qlb_sched qlb_fv_sched_bound u_fv_sched_bound (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_token       (i_token),
-    .i_scmd_valid  (i_scmd_valid),
-    .i_prm_wr      (i_prm_wr),
-    .i_scmd_empty  (o_scmd_empty),
-    .i_restart     (restart),
-    .i_force       (force_books),
-    .i_owner_valid (owner_valid_r),
-    .i_owner       (owner_r),
-    .i_ready       (ready),
-    .i_ln_s        (ln_s_r),
-    .i_bank        (bank_r),
-    .i_strike_valid(strike_valid),
-    .i_rail        (strike_rail),
-    .i_win_wr      (win_wr),
-    .i_dispatch    (dispatch_nxt),
-    .i_dispatch_out(o_dispatch),
-    .i_dlt_credit  (i_dlt_credit),
-    .i_result      (i_result)
-);

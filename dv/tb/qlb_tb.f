@@ -5,3 +5,4 @@ qlb_tb_consumer.sv
 qlb_tb_lvl_check.sv
 qlb_tb_dlt_check.sv
 qlb_tb.sv
+-y ../../formal qlb_tb_bind_delta.sv
