@@ -393,15 +393,16 @@ and the active bank.
 
 A refresh starts in the cycle after the scheduler applies the slot token that
 brings its new ln S, command or stale clear. When it starts with the delta unit
-idle (every delta credit back in the scheduler), no sched command queued and no
-host push or parameter write until the strike is dispatched, a strike that is
-dirty at the start is dispatched within 8 cycles in the small build. Its
-result reaches the change filter 13 cycles after the dispatch, and there it is
-either found equal to the last delta or pushed into the delta FIFO. If
-``i_dlt_tready`` is high at least once in every K cycles, a beat with n beats
-ahead of it in the FIFO is taken within K(n + 1) cycles. A dirty strike
-therefore leaves the port within 21 + K(n + 1) cycles of the start, and n is
-at most 8 because every earlier beat comes from a dispatch of the same wait.
+idle (every delta credit back in the scheduler) and no sched command queued,
+and the host pushes no command and writes no parameter until the strike is
+dispatched, a strike that is dirty at the start is dispatched within 9 cycles
+in the small build. Its result reaches the change filter 13 cycles after the
+dispatch, and there it is either found equal to the last delta or pushed into
+the delta FIFO. If ``i_dlt_tready`` is high at least once in every K cycles, a
+beat with n beats ahead of it in the FIFO is taken within K(n + 1) cycles. A
+dirty strike therefore leaves the port within 22 + K(n + 1) cycles of the
+start. Every beat ahead of it comes from a dispatch of the same wait, so n is
+at most 9.
 
 Delta stream
 ------------

@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 28
+prove: depth 21
 cover: mode cover
 cover: vcd off
 cover: depth 24

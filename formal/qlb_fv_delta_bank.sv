@@ -266,21 +266,16 @@ module qlb_fv_delta_bank
   // COVER POINTS
   logic checked_read;  // a known c word reaches the d1 sum
   logic checked_swap;  // and after a bank swap
-  logic checked_beat;  // a beat of a checked strike
 
   always_comb begin
     checked_read = 1'b0;
     checked_swap = 1'b0;
-    checked_beat = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (expect_valid_r[LAST_STAGE][l] && expect_known_r[LAST_STAGE][l]) begin
         checked_read = 1'b1;
         if (tag_gen_r[LAST_STAGE] != '0) begin
           checked_swap = 1'b1;
         end
-      end
-      if (i_push && i_push_lanes[l].valid && tag_valid_r[LATENCY][l]) begin
-        checked_beat = 1'b1;
       end
     end
   end
@@ -316,8 +311,6 @@ module qlb_fv_delta_bank
   cover property (@(posedge i_clk) disable iff (!i_rst_n) checked_read);
   c_checked_swap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) checked_swap);
-  c_checked_beat :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) checked_beat);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -11,6 +11,24 @@ module qlb_fv_dlt_stamp
     output logic [            1:0] o_dlt_credit
 );
 
+  // NARROW DATA
+  // With the CDF output cut, stamps, ln S and the parameter words are only
+  // copied and compared, so every trace of the proof depth has a twin whose
+  // values fit in DATA_FREE_W bits. The upper bits are tied to zero.
+  localparam int DATA_FREE_W = 8;
+
+  dispatch_t dispatch;
+  prm_wr_t   prm_wr;
+
+  always_comb begin
+    dispatch            = i_dispatch;
+    dispatch.stamp      = SEQ_W'(i_dispatch.stamp[DATA_FREE_W-1:0]);
+    dispatch.ln_s       = LN_W'(i_dispatch.ln_s[DATA_FREE_W-1:0]);
+    prm_wr              = i_prm_wr;
+    prm_wr.prm          = '0;
+    prm_wr.prm.ln_k     = LN_W'(i_prm_wr.prm.ln_k[DATA_FREE_W-1:0]);
+  end
+
   // An unreset flop that holds its value is the symbolic strike
   strike_t any_strike_r;
 
@@ -25,8 +43,8 @@ module qlb_fv_dlt_stamp
   qlb_delta u_delta (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_dispatch  (i_dispatch),
-      .i_prm_wr    (i_prm_wr),
+      .i_dispatch  (dispatch),
+      .i_prm_wr    (prm_wr),
       .i_strike_evt(i_strike_evt),
       .o_result    (),
       .o_dlt_tvalid(dlt_tvalid),
@@ -43,9 +61,9 @@ module qlb_fv_dlt_stamp
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_check_strike(any_strike_r),
-      .i_dispatch    (i_dispatch),
+      .i_dispatch    (dispatch),
       .i_strike_evt  (i_strike_evt),
-      .i_lane_prm_wr (i_prm_wr)
+      .i_lane_prm_wr (prm_wr)
   );
 
   qlb_fv_delta_stamp u_fv_delta_stamp (

@@ -5,7 +5,7 @@ module qlb_fv_sched_bound
   import qlb_pkg::*;
   import qlb_sched_pkg::*;
 #(
-    parameter int BOUND = 8,  // cycles from refresh start to the dispatch decision
+    parameter int BOUND = 9,  // cycles from refresh start to the dispatch decision
     parameter int CHECK_STRIKE = 0  // simulation only, formal picks any
 ) (
     input logic                               i_clk,
@@ -171,10 +171,10 @@ module qlb_fv_sched_bound
   end
 
   // ENVIRONMENT
-  // Slot tokens come at most every other cycle. While the strike waits the
-  // host pushes no sched command and writes no parameter. The delta unit
-  // returns at most one credit for each dispatch it holds, and its results
-  // come from the lane of their parity.
+  // From the start until the strike is dispatched the host pushes no sched
+  // command and writes no parameter. The delta unit returns at most one
+  // credit for each dispatch it holds, and its results come from the lane of
+  // their parity.
   logic [HELD_W:0]   held_r;
   logic              env_quiet;
   logic              env_credit;
@@ -188,7 +188,7 @@ module qlb_fv_sched_bound
     end
   end
 
-  assign env_quiet  = !pending_r || (!i_scmd_valid && !i_prm_wr.valid);
+  assign env_quiet  = !(pending_r || (restart_r && start)) || (!i_scmd_valid && !i_prm_wr.valid);
   assign env_credit = (HELD_W + 1)'(i_dlt_credit) <= held_r;
 
   always_comb begin

@@ -126,19 +126,24 @@ module qlb_fv_sched_order
 
   // RULES
   // Stamps of a strike never fall while it stays with one book, and the first
-  // dispatch after an add has a newer one. A strike moved to a book of another
-  // feed starts again, because its stamps then count that feed's sequences. Only that dispatch forces its result out. A strike is
+  // dispatch after an add has a newer one. A strike changes book only through
+  // an add, and then starts again, because its stamps count the sequences of
+  // the new book's feed. Only that dispatch forces its result out. A strike is
   // dispatched only in its chain and never in the cycle of its own add or
   // removal. Two dispatches with one stamp carry one ln S and one bank, and no
   // write of that bank reaches the lanes between them, so they compute one delta.
+  logic again;  // a later dispatch of a strike with the same book
   logic order_ok;
+  logic book_ok;
   logic parity_ok;
   logic live_ok;
   logic force_ok;
   logic same_ok;
 
   always_comb begin
+    again     = 1'b0;
     order_ok  = 1'b1;
+    book_ok   = 1'b1;
     parity_ok = 1'b1;
     live_ok   = 1'b1;
     force_ok = 1'b1;
@@ -159,6 +164,12 @@ module qlb_fv_sched_order
         if (same_book && ((i_dispatch.stamp < stamp_r[slot])
             || (added && (i_dispatch.stamp == stamp_r[slot])))) begin
           order_ok = 1'b0;
+        end
+        if (same_book) begin
+          again = 1'b1;
+        end
+        if (dispatched_r[slot] && !same_book && !added) begin
+          book_ok = 1'b0;
         end
         if (!alive_r[slot] || event_hit[slot]) begin
           live_ok = 1'b0;
@@ -181,6 +192,8 @@ module qlb_fv_sched_order
   if (AS_ASSUMPTION) begin : g_assume
     m_stamp_order :
     assume property (@(posedge i_clk) disable iff (!i_rst_n) order_ok);
+    m_one_book :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) book_ok);
     m_lane_parity :
     assume property (@(posedge i_clk) disable iff (!i_rst_n) parity_ok);
     m_chain_only :
@@ -192,6 +205,8 @@ module qlb_fv_sched_order
   end else begin : g_assert
     a_stamp_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok);
+    a_one_book :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) book_ok);
     a_lane_parity :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) parity_ok);
     a_chain_only :
@@ -200,6 +215,9 @@ module qlb_fv_sched_order
     assert property (@(posedge i_clk) disable iff (!i_rst_n) force_ok);
     a_same_stamp :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) same_ok);
+
+    c_again :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) again);
   end
 
 endmodule

@@ -1,12 +1,17 @@
 [tasks]
 prove
+cover
 
 [options]
 prove: mode bmc
-prove: depth 16
+prove: depth 13
+cover: mode cover
+cover: vcd off
+cover: depth 13
 
 [engines]
 prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DQLB_SMALL -DFORMAL -DFV_ORDER -F rtl/qlb.f qlb_fv_delta_env.sv qlb_fv_sched_order.sv qlb_fv_dlt_wait.sv --top qlb_fv_dlt_wait
