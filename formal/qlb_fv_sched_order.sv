@@ -133,6 +133,7 @@ module qlb_fv_sched_order
   // removal. Two dispatches with one stamp carry one ln S and one bank, and no
   // write of that bank reaches the lanes between them, so they compute one delta.
   logic again;  // a later dispatch of a strike with the same book
+  logic readded;  // a dispatch of a strike added again since its last one
   logic order_ok;
   logic book_ok;
   logic parity_ok;
@@ -142,6 +143,7 @@ module qlb_fv_sched_order
 
   always_comb begin
     again     = 1'b0;
+    readded   = 1'b0;
     order_ok  = 1'b1;
     book_ok   = 1'b1;
     parity_ok = 1'b1;
@@ -167,6 +169,9 @@ module qlb_fv_sched_order
         end
         if (same_book) begin
           again = 1'b1;
+        end
+        if (dispatched_r[slot] && added) begin
+          readded = 1'b1;
         end
         if (dispatched_r[slot] && !same_book && !added) begin
           book_ok = 1'b0;
@@ -218,6 +223,8 @@ module qlb_fv_sched_order
 
     c_again :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) again);
+    c_readded :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) readded);
   end
 
 endmodule

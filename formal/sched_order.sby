@@ -4,10 +4,10 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 13
+prove: depth 15
 cover: mode cover
 cover: vcd off
-cover: depth 13
+cover: depth 15
 
 [engines]
 prove: smtbmc bitwuzla
