@@ -8,3 +8,4 @@ qlb_tb.sv
 qlb_tb_cover.sv
 ../../formal/qlb_fv_level.sv qlb_tb_bind_level.sv
 -y ../../formal qlb_tb_bind_best_commit.sv
+-y ../../formal qlb_tb_bind_delta.sv
