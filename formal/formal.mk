@@ -11,6 +11,11 @@ FORMAL_PROOFS := level best best_search commit ot_commit delta_beat delta_bank s
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
+# Each proof logs in full and prints the result line of every task, and the
+# log's tail when sby fails
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	mkdir -p $(FORMAL_BUILD)
-	cd $(FORMAL_DIR) && $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby
+	@mkdir -p $(FORMAL_BUILD)
+	@log=$(abspath $(FORMAL_BUILD))/$*.log; \
+	if (cd $(FORMAL_DIR) && $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby) > $$log 2>&1; then \
+	  grep -E '\] DONE \(' $$log | sed -e 's/^SBY [0-9:]* \[.*\/formal\//formal: /' -e 's/\] DONE/ DONE/'; \
+	else tail -30 $$log; echo "formal: $* FAILED, full log in $$log"; exit 1; fi
