@@ -1,13 +1,19 @@
 import math
+import os
 
-NUM_BOOKS = 16
+# SIZES
+# QLB_SIZE picks the build the model stands for, with the numbers of the matching
+# branch of qlb_pkg (reduced is QLB_REDUCED).
+SIZES = {  # books, ticks, sets per half, CAM entries, strikes, strikes per block
+    'full': (16, 4096, 8192, 32, 4096, 16),
+    'reduced': (2, 256, 8, 4, 64, 4),
+}
+QLB_SIZE = os.environ.get('QLB_SIZE', 'full')
+if QLB_SIZE not in SIZES:
+    raise SystemExit(f'QLB_SIZE={QLB_SIZE} is not one of {", ".join(SIZES)}')
+NUM_BOOKS, NUM_TICKS, HALF_SETS, CAM_DEPTH, NUM_STRIKES, BLOCK_STRIKES = SIZES[QLB_SIZE]
 NUM_FEEDS = 4
-NUM_TICKS = 4096
-HALF_SETS = 8192
 NUM_WAYS = 4
-CAM_DEPTH = 32
-NUM_STRIKES = 4096
-BLOCK_STRIKES = 16
 BCMD_DEPTH = 4
 SCMD_DEPTH = 8
 MASK32 = 0xFFFFFFFF
