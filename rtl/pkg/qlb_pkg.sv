@@ -10,6 +10,16 @@ package qlb_pkg;
   localparam int CAM_DEPTH = 4;
   localparam int NUM_STRIKES = 8;
   localparam int BLOCK_STRIKES = 4;  // strikes scanned a cycle
+`elsif QLB_REDUCED
+  // Layout size. Every RAM kind still maps to register-file tiles, and the
+  // smallest (ladder and best leaves, last deltas) hold 512 bits.
+  localparam int NUM_BOOKS = 2;
+  localparam int LEAF_BITS = 16;
+  localparam int SUMMARY_BITS = 16;
+  localparam int HALF_SETS = 8;
+  localparam int CAM_DEPTH = 4;
+  localparam int NUM_STRIKES = 64;
+  localparam int BLOCK_STRIKES = 4;
 `else
   localparam int NUM_BOOKS = 16;
   localparam int LEAF_BITS = 64;
@@ -80,9 +90,18 @@ package qlb_pkg;
   localparam int AXIL_DATA_W = 32;
 
   // FIFO AND CREDIT DEPTHS
+`ifdef QLB_REDUCED
+  // The stream FIFOs are flops and would be most of the reduced layout at full
+  // depth. Smaller ones only add backpressure, and the command FIFOs keep the
+  // depths that the host sees.
+  localparam int EV_FIFO_DEPTH = 4;
+  localparam int LVL_FIFO_DEPTH = 4;
+  localparam int DLT_FIFO_DEPTH = 8;
+`else
   localparam int EV_FIFO_DEPTH = 16;
   localparam int LVL_FIFO_DEPTH = 16;
   localparam int DLT_FIFO_DEPTH = 32;
+`endif
   localparam int BCMD_FIFO_DEPTH = 4;  // per feed
   localparam int SCMD_FIFO_DEPTH = 8;
 
