@@ -1,0 +1,121 @@
+# REDUCED SIZE, NETLIST AND FOUR-STATE RUNS
+XC_DIR       := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+XC_ROOT      := $(abspath $(XC_DIR)/../..)
+XC_BUILD     := $(XC_ROOT)/build/reduced
+XC_CASES     := $(XC_BUILD)/cases
+XC_CASE      ?= reduced_basic
+XC_JOBS      ?= 2
+XC_SEED      ?= 1
+XC_VERILATOR ?= $(or $(VERILATOR),verilator)
+XC_YOSYS     ?= $(or $(YOSYS),yosys)
+XC_PYTHON    ?= $(or $(PYTHON),python3)
+XC_IVERILOG  ?= iverilog
+XC_VVP       ?= vvp
+
+XC_MODEL     := $(wildcard $(XC_ROOT)/dv/model/*.py)
+XC_RTL       := $(wildcard $(XC_ROOT)/rtl/*/*.sv) $(XC_ROOT)/rtl/qlb.f
+XC_TB        := $(wildcard $(XC_ROOT)/dv/tb/*.sv) $(XC_ROOT)/dv/tb/qlb_tb.f $(XC_ROOT)/dv/tb/qlb_tb.vlt
+XC_XTB       := $(XC_ROOT)/dv/xcheck/qlb_xcheck_tb.sv
+XC_MACRO     := $(XC_ROOT)/dv/asap7/fakeregfile_128x64.sv
+XC_SIMLIB     = $(shell $(XC_YOSYS)-config --datdir)/simlib.v
+
+# Icarus takes the platform's cell models as they are. Verilator reads no UDP
+# tables, so it takes the flow's plain flops in place of the sequential file.
+XC_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+XC_IV_CELLS   = $(wildcard $(XC_CELLS)/*RVT*.v) $(XC_CELLS)/empty.v
+XC_VL_CELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(XC_CELLS)/*RVT*.v)) \
+                $(XC_CELLS)/dff.v $(XC_CELLS)/empty.v
+
+# The netlist is the flow's synthesis at the reduced size unless another one,
+# such as the routed netlist of the layout, is given.
+XC_SYNTH     := $(XC_BUILD)/synth
+GL_NETLIST   ?= $(XC_SYNTH)/results/asap7/qlb_top/base/1_2_yosys.v
+
+XC_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(XC_SEED)
+XC_VFLAGS     = $(TB_VFLAGS) --build-jobs $(XC_JOBS) -DQLB_REDUCED
+
+# A four-state run passes only on its own result line and with no assertion
+# message from the macro model.
+XC_JUDGE = if grep -q '^RESULT PASS' $(1) && ! grep -q '^ERROR' $(1); then \
+	  grep -E '^(figure|unknown|RESULT)' $(1) | sed 's/^/$(2): /'; \
+	else grep -E '^(FAIL|ERROR|unknown|figure|RESULT)' $(1) | head -40 | sed 's/^/$(2): /'; \
+	  echo "$(2): FAILED, full log in $(1)"; exit 1; fi
+
+.PHONY: reduced-cases reduced-tb-build reduced-test gl-synth gl-build gl-test xcheck-rtl xcheck-gl
+
+# CASES
+reduced-cases: $(XC_CASES)/done
+
+$(XC_CASES)/done: $(XC_MODEL)
+	mkdir -p $(XC_CASES)
+	QLB_SIZE=reduced $(XC_PYTHON) $(XC_ROOT)/dv/model/gen_reduced_cases.py --out $(XC_CASES) > $(XC_CASES)/gen.log
+	@echo "reduced-cases: $$(wc -l < $(XC_CASES)/gen.log) cases written to $(XC_CASES)"
+	touch $@
+
+# RTL AT THE REDUCED SIZE
+reduced-tb-build: $(XC_BUILD)/tb/obj/Vqlb_tb
+
+$(XC_BUILD)/tb/obj/Vqlb_tb: $(XC_TB) $(XC_RTL)
+	mkdir -p $(XC_BUILD)/tb
+	$(XC_VERILATOR) $(XC_VFLAGS) -Mdir $(XC_BUILD)/tb/obj -o Vqlb_tb $(XC_ROOT)/dv/tb/qlb_tb.vlt \
+	  -F $(XC_ROOT)/rtl/qlb.f -F $(XC_ROOT)/dv/tb/qlb_tb.f > $(XC_BUILD)/tb/build.log 2>&1 \
+	  || { tail -40 $(XC_BUILD)/tb/build.log; exit 1; }
+
+reduced-test: $(XC_BUILD)/tb/obj/Vqlb_tb $(XC_CASES)/done
+	$(XC_PYTHON) $(XC_ROOT)/dv/tb/run_cases.py --binary $< --cases $(XC_CASES) --known $(TB_KNOWN) \
+	  --logs $(XC_BUILD)/tb/logs --jobs $(XC_JOBS) -- $(XC_RUN_ARGS)
+
+# NETLIST
+# The stock flow's synthesis with the block's own configuration at the reduced size
+gl-synth: $(XC_SYNTH)/results/asap7/qlb_top/base/1_2_yosys.v
+
+$(XC_SYNTH)/results/asap7/qlb_top/base/1_2_yosys.v: $(XC_RTL) $(XC_ROOT)/syn/config.mk $(XC_ROOT)/syn/constraints.sdc
+	@test -n "$(FLOW_HOME)" || { echo "gl-synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(XC_SYNTH)
+	env TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(XC_ROOT)/syn/config.mk WORK_HOME=$(XC_SYNTH) NUM_CORES=$(XC_JOBS) \
+	  VERILOG_DEFINES="-DQLB_ASAP7 -DQLB_REDUCED" $@ > $(XC_SYNTH)/flow.log 2>&1 \
+	  || { tail -30 $(XC_SYNTH)/flow.log; echo "gl-synth: failed"; exit 1; }
+
+gl-build: $(XC_BUILD)/gl/obj/Vqlb_tb
+
+$(XC_BUILD)/gl/obj/Vqlb_tb: $(XC_TB) $(GL_NETLIST) $(XC_MACRO) $(XC_ROOT)/rtl/pkg/qlb_pkg.sv $(XC_ROOT)/dv/xcheck/gl.vlt
+	@test -n "$(FLOW_HOME)" || { echo "gl-build: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(XC_BUILD)/gl
+	$(XC_VERILATOR) $(XC_VFLAGS) -Mdir $(XC_BUILD)/gl/obj -o Vqlb_tb $(XC_ROOT)/dv/tb/qlb_tb.vlt \
+	  $(XC_ROOT)/dv/xcheck/gl.vlt $(XC_ROOT)/rtl/pkg/qlb_pkg.sv $(XC_VL_CELLS) $(XC_MACRO) $(GL_NETLIST) \
+	  -F $(XC_ROOT)/dv/tb/qlb_tb.f > $(XC_BUILD)/gl/build.log 2>&1 \
+	  || { tail -40 $(XC_BUILD)/gl/build.log; exit 1; }
+
+gl-test: $(XC_BUILD)/gl/obj/Vqlb_tb $(XC_CASES)/done
+	$(XC_PYTHON) $(XC_ROOT)/dv/tb/run_cases.py --binary $< --cases $(XC_CASES) --known $(TB_KNOWN) \
+	  --logs $(XC_BUILD)/gl/logs --jobs $(XC_JOBS) -- $(XC_RUN_ARGS)
+
+# FOUR-STATE RESET CHECK
+# Icarus does not parse the RTL, so the RTL run takes the design as Yosys
+# elaborates it, with processes turned into cells and nothing optimized.
+# Assertions are left out because Yosys does not read them all.
+$(XC_BUILD)/xcheck/rtl.v: $(XC_RTL)
+	mkdir -p $(@D)
+	$(XC_YOSYS) -q -l $(@D)/elab.log -p "read_slang -DQLB_REDUCED -DSYNTHESIS -F $(XC_ROOT)/rtl/qlb.f \
+	  --top qlb_top; proc; write_verilog -noattr $@"
+
+$(XC_BUILD)/xcheck/rtl.vvp: $(XC_XTB) $(XC_BUILD)/xcheck/rtl.v
+	$(XC_IVERILOG) -g2012 -o $@ -s qlb_xcheck_tb $^ $(XC_SIMLIB) > $(@D)/rtl_compile.log 2>&1 \
+	  || { tail -20 $(@D)/rtl_compile.log; exit 1; }
+
+$(XC_BUILD)/xcheck/gl.vvp: $(XC_XTB) $(GL_NETLIST) $(XC_MACRO)
+	@test -n "$(FLOW_HOME)" || { echo "xcheck-gl: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(@D)
+	$(XC_IVERILOG) -g2012 -o $@ -s qlb_xcheck_tb $^ $(XC_IV_CELLS) > $(@D)/gl_compile.log 2>&1 \
+	  || { tail -20 $(@D)/gl_compile.log; exit 1; }
+
+xcheck-rtl: $(XC_BUILD)/xcheck/rtl.vvp $(XC_CASES)/done
+	$(XC_VVP) -n $< +stim=$(XC_CASES)/$(XC_CASE).stim +case=$(XC_CASE) +seed=$(XC_SEED) \
+	  > $(XC_BUILD)/xcheck/rtl.log 2>&1 || true
+	@$(call XC_JUDGE,$(XC_BUILD)/xcheck/rtl.log,xcheck-rtl)
+
+xcheck-gl: $(XC_BUILD)/xcheck/gl.vvp $(XC_CASES)/done
+	$(XC_VVP) -n $< +stim=$(XC_CASES)/$(XC_CASE).stim +case=$(XC_CASE) +seed=$(XC_SEED) \
+	  > $(XC_BUILD)/xcheck/gl.log 2>&1 || true
+	@$(call XC_JUDGE,$(XC_BUILD)/xcheck/gl.log,xcheck-gl)
