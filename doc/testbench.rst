@@ -346,3 +346,62 @@ collision only by chance. A test would have to land the write-one-to-clear in
 the cycle that a count or command report sets the same bit, with no later set,
 and read the bit back. That needs a known event-to-count latency at the top
 level, or a unit test of ``qlb_cfg`` that pulses a count in the write cycle.
+
+Reduced size, netlist and four-state runs
+-----------------------------------------
+
+The block is laid out at the reduced size of ``qlb_pkg`` (``QLB_REDUCED``):
+2 books of 256 ticks, 8 sets a half with a 4-entry CAM, 64 strikes in blocks of
+4, and shallower stream FIFOs. The model takes that size when ``QLB_SIZE`` is
+``reduced`` (it is ``full`` by default), and ``make cases`` refuses to run at
+any size but the full one. ``dv/model/gen_reduced_cases.py`` writes the case
+``reduced_basic`` into ``build/reduced/cases``. It binds one book on each of
+two feeds, gives both books a strike chain, moves the mids, sends random
+traffic with and without backpressure, reads the counters and IRQ_STATUS, and
+resets the block during traffic. Each feed counts its sequences from its own
+block of 2^32, because the delta checker keys stamps by sequence alone.
+
+The targets live in ``dv/xcheck/xcheck.mk`` and run outside CI, two jobs each
+by default (``XC_JOBS``).
+
+====================  ==========================================================
+Target                What it runs
+====================  ==========================================================
+make reduced-test     the top-level testbench built with ``-DQLB_REDUCED`` on
+                      the RTL, on every case in ``build/reduced/cases``
+make gl-synth         the stock flow's synthesis of ``qlb_top`` with
+                      ``syn/config.mk`` at the reduced size, into
+                      ``build/reduced/synth``
+make gl-test          the same testbench and cases on the netlist, in Verilator
+make xcheck-rtl       the four-state check in Icarus on the RTL as Yosys
+                      elaborates it
+make xcheck-gl        the four-state check in Icarus on the netlist
+====================  ==========================================================
+
+The netlist is the one from ``make gl-synth`` unless ``GL_NETLIST`` names
+another, such as the routed netlist of the layout. Both simulators take the
+platform's cell models (``*RVT*.v`` and ``empty.v``) and the register-file
+model in ``dv/asap7``.
+
+The four-state check (``dv/xcheck/qlb_xcheck_tb.sv``) starts from a design
+with no initial value anywhere, in which every flop and RAM word holds X. It
+runs the event, host, idle, quiet, backpressure and reset lines of a case's
+stimulus, with random ready on both output ports. From the end of the first
+reset it checks on every falling edge that the control outputs are known
+(``o_ev_tready``, ``o_lvl_tvalid``, ``o_dlt_tvalid``, every AXI4-Lite ready
+and valid, and ``o_irq``), and that the payload of a valid beat, read data and
+write responses are known. It also checks that the control outputs are known
+after the first edge with reset asserted. It compares no value, because the
+Verilator runs do that. A run that sends no event, receives no level beat or
+reads no register fails, and so does one in which the register-file model
+prints an assertion message.
+
+Icarus 13 does not parse the RTL, even with ``-g2012``. It stops on assignment
+patterns with member names, packed-array parameters and part-selects of a
+function result. ``make xcheck-rtl`` therefore runs the RTL as Yosys
+elaborates it (``read_slang``, ``proc -noopt`` and ``write_verilog``, with
+Yosys's own cell library for the cells that ``write_verilog`` leaves as
+instances). No optimization runs, but the processes become multiplexers, so an
+unknown condition gives X where an RTL simulator would take the ``else``
+branch. The RTL run is therefore closer to the netlist than to an RTL
+simulation, and it has no assertions, because ``-DSYNTHESIS`` leaves them out.

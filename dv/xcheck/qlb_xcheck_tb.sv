@@ -9,6 +9,7 @@ module qlb_xcheck_tb;
   localparam int QUIET_CYCLES = 400;
   localparam int WAIT_LIMIT = 20000;  // cycles for one handshake or quiet wait
   localparam int MAX_PRINTED = 20;
+  localparam int PROGRESS_CYCLES = 1000;
 
   // PORT WIDTHS
   localparam int EV_DATA_W = 128;
@@ -190,6 +191,15 @@ module qlb_xcheck_tb;
 
     if (lvl_tvalid === 1'b1 && lvl_tready) lvl_beats++;
     if (dlt_tvalid === 1'b1 && dlt_tready) dlt_beats++;
+  end
+
+  // PROGRESS
+  // A gate-level run takes a long time, so the log shows where it is.
+  always @(negedge clk) begin
+    if (cycle % PROGRESS_CYCLES == 0) begin
+      $display("cycle %0d, stimulus line %0d, %0d errors", cycle, line_number, errors);
+      $fflush;
+    end
   end
 
   // CONSUMERS

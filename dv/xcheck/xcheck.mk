@@ -19,12 +19,9 @@ XC_XTB       := $(XC_ROOT)/dv/xcheck/qlb_xcheck_tb.sv
 XC_MACRO     := $(XC_ROOT)/dv/asap7/fakeregfile_128x64.sv
 XC_SIMLIB     = $(shell $(XC_YOSYS)-config --datdir)/simlib.v
 
-# Icarus takes the platform's cell models as they are. Verilator reads no UDP
-# tables, so it takes the flow's plain flops in place of the sequential file.
+# Both simulators take the platform's cell models as they are
 XC_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-XC_IV_CELLS   = $(wildcard $(XC_CELLS)/*RVT*.v) $(XC_CELLS)/empty.v
-XC_VL_CELLS   = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(XC_CELLS)/*RVT*.v)) \
-                $(XC_CELLS)/dff.v $(XC_CELLS)/empty.v
+XC_GL_CELLS   = $(wildcard $(XC_CELLS)/*RVT*.v) $(XC_CELLS)/empty.v
 
 # The netlist is the flow's synthesis at the reduced size unless another one,
 # such as the routed netlist of the layout, is given.
@@ -83,7 +80,7 @@ $(XC_BUILD)/gl/obj/Vqlb_tb: $(XC_TB) $(GL_NETLIST) $(XC_MACRO) $(XC_ROOT)/rtl/pk
 	@test -n "$(FLOW_HOME)" || { echo "gl-build: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(XC_BUILD)/gl
 	$(XC_VERILATOR) $(XC_VFLAGS) -Mdir $(XC_BUILD)/gl/obj -o Vqlb_tb $(XC_ROOT)/dv/tb/qlb_tb.vlt \
-	  $(XC_ROOT)/dv/xcheck/gl.vlt $(XC_ROOT)/rtl/pkg/qlb_pkg.sv $(XC_VL_CELLS) $(XC_MACRO) $(GL_NETLIST) \
+	  $(XC_ROOT)/dv/xcheck/gl.vlt $(XC_ROOT)/rtl/pkg/qlb_pkg.sv $(XC_GL_CELLS) $(XC_MACRO) $(GL_NETLIST) \
 	  -F $(XC_ROOT)/dv/tb/qlb_tb.f > $(XC_BUILD)/gl/build.log 2>&1 \
 	  || { tail -40 $(XC_BUILD)/gl/build.log; exit 1; }
 
@@ -95,10 +92,10 @@ gl-test: $(XC_BUILD)/gl/obj/Vqlb_tb $(XC_CASES)/done
 # Icarus does not parse the RTL, so the RTL run takes the design as Yosys
 # elaborates it, with processes turned into cells and nothing optimized.
 # Assertions are left out because Yosys does not read them all.
-$(XC_BUILD)/xcheck/rtl.v: $(XC_RTL)
+$(XC_BUILD)/xcheck/rtl.v: $(XC_RTL) $(XC_ROOT)/dv/xcheck/xcheck.mk
 	mkdir -p $(@D)
 	$(XC_YOSYS) -q -l $(@D)/elab.log -p "read_slang -DQLB_REDUCED -DSYNTHESIS -F $(XC_ROOT)/rtl/qlb.f \
-	  --top qlb_top; proc; write_verilog -noattr $@"
+	  --top qlb_top; proc -noopt; write_verilog -noattr $@"
 
 $(XC_BUILD)/xcheck/rtl.vvp: $(XC_XTB) $(XC_BUILD)/xcheck/rtl.v
 	$(XC_IVERILOG) -g2012 -o $@ -s qlb_xcheck_tb $^ $(XC_SIMLIB) > $(@D)/rtl_compile.log 2>&1 \
@@ -107,7 +104,7 @@ $(XC_BUILD)/xcheck/rtl.vvp: $(XC_XTB) $(XC_BUILD)/xcheck/rtl.v
 $(XC_BUILD)/xcheck/gl.vvp: $(XC_XTB) $(GL_NETLIST) $(XC_MACRO)
 	@test -n "$(FLOW_HOME)" || { echo "xcheck-gl: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(@D)
-	$(XC_IVERILOG) -g2012 -o $@ -s qlb_xcheck_tb $^ $(XC_IV_CELLS) > $(@D)/gl_compile.log 2>&1 \
+	$(XC_IVERILOG) -g2012 -o $@ -s qlb_xcheck_tb $^ $(XC_GL_CELLS) > $(@D)/gl_compile.log 2>&1 \
 	  || { tail -20 $(@D)/gl_compile.log; exit 1; }
 
 xcheck-rtl: $(XC_BUILD)/xcheck/rtl.vvp $(XC_CASES)/done
