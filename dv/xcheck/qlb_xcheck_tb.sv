@@ -1,4 +1,4 @@
-// Four-state testbench: runs a case's stimulus from unknown state and checks that the control outputs stay known.
+// Four-state testbench: runs a case's stimulus from unknown state and checks for unknown outputs.
 `timescale 1ns / 1ps
 
 module qlb_xcheck_tb;
@@ -7,7 +7,9 @@ module qlb_xcheck_tb;
   localparam realtime DRIVE_DELAY = 0.1ns;
   localparam int RESET_CYCLES = 8;
   localparam int QUIET_CYCLES = 400;
-  localparam int WAIT_LIMIT = 20000;  // cycles for one handshake or quiet wait
+  // A handshake or quiet wait that passes this many cycles ends the run, because
+  // the rest of the stimulus would only wait out the same limit line by line.
+  localparam int WAIT_LIMIT = 20000;
   localparam int MAX_PRINTED = 20;
   localparam int PROGRESS_CYCLES = 1000;
 
@@ -239,7 +241,7 @@ module qlb_xcheck_tb;
       if (ev_tready === 1'b1) break;
       if (++waited > WAIT_LIMIT) begin
         fail($sformatf("event not taken, stimulus line %0d", line_number));
-        break;
+        finish();
       end
       next_edge();
     end
@@ -282,7 +284,7 @@ module qlb_xcheck_tb;
       if (b_fire) break;
       if (++waited > WAIT_LIMIT) begin
         fail($sformatf("write not answered, stimulus line %0d", line_number));
-        break;
+        finish();
       end
     end
     awvalid = 1'b0;
@@ -313,7 +315,7 @@ module qlb_xcheck_tb;
       if (r_fire) break;
       if (++waited > WAIT_LIMIT) begin
         fail($sformatf("read not answered, stimulus line %0d", line_number));
-        break;
+        finish();
       end
     end
     arvalid = 1'b0;
@@ -331,7 +333,7 @@ module qlb_xcheck_tb;
       quiet = (lvl_tvalid !== 1'b0 || dlt_tvalid !== 1'b0) ? 0 : quiet + 1;
       if (++waited > WAIT_LIMIT) begin
         fail($sformatf("outputs never idle, stimulus line %0d", line_number));
-        break;
+        finish();
       end
     end
     next_edge();
@@ -345,7 +347,7 @@ module qlb_xcheck_tb;
       if (ev_tready === 1'b1) break;
       if (++waited > WAIT_LIMIT) begin
         fail("o_ev_tready never rose after reset");
-        break;
+        finish();
       end
       next_edge();
     end
