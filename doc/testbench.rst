@@ -405,3 +405,20 @@ instances). No optimization runs, but the processes become multiplexers, so an
 unknown condition gives X where an RTL simulator would take the ``else``
 branch. The RTL run is therefore closer to the netlist than to an RTL
 simulation, and it has no assertions, because ``-DSYNTHESIS`` leaves them out.
+
+Measured on seed 1 at the reduced size, on a loaded machine:
+
+==================  ========================================  ======  ======  ===========  ======  =====
+Target              Design                                    Result  Cycles  Level beats  Deltas  Reads
+==================  ========================================  ======  ======  ===========  ======  =====
+make reduced-test   RTL                                       pass    10,723  216          136     52
+make xcheck-rtl     RTL as Yosys elaborates it                pass    10,726  216          108     52
+make xcheck-gl      ``make gl-synth`` netlist, 358,355 cells  pass    10,726  216          108     52
+==================  ========================================  ======  ======  ===========  ======  =====
+
+In both four-state runs every control output was known from the first edge
+with reset asserted and stayed known to the end. The two testbenches draw
+their ready patterns differently, so their cycle and delta counts differ. The
+``make gl-synth`` netlist holds 40 register-file macros. The rest of its RAMs
+are at most 4,096 bits and are kept in flops (52,210 of them), and
+``make xcheck-gl`` took 24 minutes of wall clock on it.

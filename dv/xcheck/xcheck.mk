@@ -74,12 +74,14 @@ $(XC_SYNTH)/results/asap7/qlb_top/base/1_2_yosys.v: $(XC_RTL) $(XC_ROOT)/syn/con
 	  VERILOG_DEFINES="-DQLB_ASAP7 -DQLB_REDUCED" $@ > $(XC_SYNTH)/flow.log 2>&1 \
 	  || { tail -30 $(XC_SYNTH)/flow.log; echo "gl-synth: failed"; exit 1; }
 
+# The cell models' specify blocks are reported while parsing, before the waiver
+# file applies, so that warning is turned off on the command line.
 gl-build: $(XC_BUILD)/gl/obj/Vqlb_tb
 
 $(XC_BUILD)/gl/obj/Vqlb_tb: $(XC_TB) $(GL_NETLIST) $(XC_MACRO) $(XC_ROOT)/rtl/pkg/qlb_pkg.sv $(XC_ROOT)/dv/xcheck/gl.vlt
 	@test -n "$(FLOW_HOME)" || { echo "gl-build: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(XC_BUILD)/gl
-	$(XC_VERILATOR) $(XC_VFLAGS) -Mdir $(XC_BUILD)/gl/obj -o Vqlb_tb $(XC_ROOT)/dv/tb/qlb_tb.vlt \
+	$(XC_VERILATOR) $(XC_VFLAGS) -Wno-SPECIFYIGN -Mdir $(XC_BUILD)/gl/obj -o Vqlb_tb $(XC_ROOT)/dv/tb/qlb_tb.vlt \
 	  $(XC_ROOT)/dv/xcheck/gl.vlt $(XC_ROOT)/rtl/pkg/qlb_pkg.sv $(XC_GL_CELLS) $(XC_MACRO) $(GL_NETLIST) \
 	  -F $(XC_ROOT)/dv/tb/qlb_tb.f > $(XC_BUILD)/gl/build.log 2>&1 \
 	  || { tail -40 $(XC_BUILD)/gl/build.log; exit 1; }
