@@ -419,6 +419,13 @@ make xcheck-gl      ``make gl-synth`` netlist, 358,355 cells  pass    10,726  21
 In both four-state runs every control output was known from the first edge
 with reset asserted and stayed known to the end. The two testbenches draw
 their ready patterns differently, so their cycle and delta counts differ. The
-``make gl-synth`` netlist holds 40 register-file macros. The rest of its RAMs
-are at most 4,096 bits and are kept in flops (52,210 of them), and
-``make xcheck-gl`` took 24 minutes of wall clock on it.
+``make gl-synth`` netlist holds 40 register-file macros and 52,210 flops,
+because the RAMs of at most 4,096 bits stay in flops, and ``make xcheck-gl``
+took 24 minutes of wall clock on it.
+
+``make gl-test`` has no result yet. Verilator was still elaborating that
+netlist when it was stopped after 50 minutes at 3.6 GB, and a build from the
+same netlist flattened onto the Liberty functions of its cells ran out of
+memory at 6.9 GB on the shared machine. A netlist whose small RAMs also map
+to macros, such as the layout's, has far fewer cells and is the one to try
+next (``make gl-test GL_NETLIST=...``).
