@@ -85,6 +85,7 @@ unit-delta:
 	@$(call UNIT_RUN,delta,dv/unit/delta/run.sh $(abspath $(BUILD))/unit/delta)
 
 include dv/tb/tb.mk
+include dv/xcheck/xcheck.mk
 include cov/coverage.mk
 include formal/formal.mk
 include syn/syn.mk
