@@ -387,9 +387,11 @@ new value, so every strike of the chain is computed again at the new value if
 it is dirty for it. A command or a stale clear that arrives while a refresh
 of its book is running restarts it in the same way with the command's stamp, so
 a strike that was waiting for the older stamp can leave with the newer one. A
-strike's emitted stamps strictly increase, and after the
-last change every emitted delta equals the value computed from the last ln S
-and the active bank.
+strike's emitted stamps strictly increase while its book stays bound to one
+feed and the accepted sequences of that feed rise, and after the last change
+every emitted delta equals the value computed from the last ln S and the
+active bank. A RESYNC that sets the feed's sequence back, or a book bound
+again to another feed, can give a strike a stamp at or below its last one.
 
 A refresh starts in the cycle after the scheduler applies the slot token that
 brings its new ln S, command or stale clear. When it starts with the delta unit
