@@ -242,3 +242,19 @@ A reading of the landed RTL, and the design of the window slides, gave these.
      - Such a level is live from the pass on, which the interface note now
        states.
      - slide_mixes
+   * - The other book of the small build restarts twice while the checked
+       strike waits, and its blocks take their turns in the block queue. The
+       strike is dispatched 9 cycles after its refresh starts, past the stated
+       bound of 8.
+     - low
+     - No RTL change. The bound in the interface note is 9 cycles to dispatch,
+       and the bound to the delta port adds the lane and the FIFO wait.
+     - sched_bound proof (cover reaches exactly 9), delta_port proof
+   * - A RESYNC sets a feed's sequence back, or a book is bound again to
+       another feed, and a strike of that book leaves with a stamp at or below
+       its last one, where the interface note promised a strict rise.
+     - low
+     - No RTL change. The interface note states the condition under which the
+       stamps of a strike rise.
+     - sched_order and delta_stamp proofs, whose environment states the
+       condition
