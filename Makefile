@@ -20,7 +20,7 @@ all: lint elab test
 # an earlier step failed.
 ci:
 	status=0; \
-	$(MAKE) -k coverage unit-order_table unit lint elab || status=1; \
+	$(MAKE) -k coverage mutants unit-order_table formal unit lint elab || status=1; \
 	$(MAKE) --no-print-directory cov-test || status=1; \
 	exit $$status
 
