@@ -71,14 +71,17 @@ The ports, formats, arithmetic and registers are specified in
 
 ## Running
 
-The test command is `make ci`. `.ci/run` installs the Python packages and then
-calls it. It runs `make lint`, `make elab`, the unit testbenches and
-`make coverage`, and then `make cov-test`, whose `N passed, M failed` line
-ends the output. The coverage build is the top-level testbench with the same
-flags and Verilator's line and branch counters added, so every check runs in
-it. CI therefore builds the testbench once and runs each case once, and
-`make cov-test` judges that run exactly as `make tb-test` judges its own (see
-"Test and coverage runs" in "Testbench and case files").
+The test command is `make ci`. `.ci/run` installs the Python packages, checks
+that the tools are on the path and then calls it. It runs `make lint`,
+`make elab`, the unit testbenches, `make coverage`, `make formal` and
+`make mutants` side by side, and then `make cov-test`, whose
+`N passed, M failed` line ends the output. The coverage build is the top-level
+testbench with the same flags, Verilator's line and branch counters and the
+test plan's cover points (`dv/tb/qlb_tb_cover.sv`) added, so every check and
+every bound formal checker runs in it. CI therefore builds the testbench once
+and runs each case once, and `make cov-test` judges that run exactly as
+`make tb-test` judges its own (see "Test and coverage runs" in "Testbench and
+case files").
 
 | Target | What it runs |
 | --- | --- |
@@ -88,13 +91,17 @@ it. CI therefore builds the testbench once and runs each case once, and
 | make cov-test | the per-case results and worst figures of the last `make coverage` run |
 | make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors) |
 | make elab-full | the same on the full-size build, by hand (over 25 minutes) |
-| make coverage | line and branch coverage of the RTL over every top-level case |
+| make coverage | line and branch coverage of the RTL and the hit count of every cover point of the test plan, over every top-level case |
 | make cases | writes the cases from the model (run first by `make test` and `make coverage`) |
 | make capacity | order-table capacity measured by the model |
 | make accuracy | fixed-point delta against SciPy's norm.cdf over random draws, in the model |
-| make formal | SymbiYosys proofs (outside CI) |
-| make mutants | deliberate test bugs, each applied to its own copy of the RTL and run against the top-level cases (outside CI) |
+| make formal | SymbiYosys proofs at the small size, side by side, one log each in `build/formal` |
+| make mutants | deliberate test bugs on lines drawn with shuf, each applied to its own copy of the RTL and run against one unit test |
 | make synth | ASAP7 synthesis bottom-up (each unit alone, then the top with the units as black boxes) and pre-placement timing of the whole block (outside CI); `SYN_TOP=<unit>` runs one unit |
+| make pnr | the stock OpenROAD flow on the reduced build, unit by unit from `syn/pnr/config.mk` and the block's SDC, with the report of each unit (outside CI); `make pnr-<unit>` lays out one unit and `make pnr-synth-<module>` synthesizes one module at that size |
+| make reduced-test | the top-level testbench built at the reduced size, on the case that the model writes at that size (outside CI) |
+| make gl-synth, make gl-test | synthesis of the whole block at the reduced size, and the same testbench and case on that netlist (outside CI) |
+| make xcheck-rtl, make xcheck-gl | the four-state reset check in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist (outside CI) |
 
 ## Measured results
 
@@ -124,19 +131,29 @@ from the Python reference model.
 
 ## Formal proofs
 
-`make formal` runs the SymbiYosys proofs on the small build. The checkers are
-bound into the units, so the same properties also compile in Verilator.
-`formal/README.rst` lists every assumption and what each harness leaves out.
+`make formal` runs the SymbiYosys proofs on the small build (2 instruments,
+64 ticks, 16 orders, 8 strikes). Every checker is also bound into the
+full-size top-level testbench, so `make test` and `make coverage` run its
+properties as concurrent SVA on every case. `formal/README.rst` lists every
+assumption, what each harness leaves out and why each depth was chosen. The
+results are those of `make formal` in the CI run on the final tree.
 
-| Proof | Unit | Kind | Result |
-| --- | --- | --- | --- |
-| level aggregate equals the sum of its operations, slides left out | qlb_ladder | bounded, depth 12 | pass, cover reached |
-| best search returns the true best, bid and ask | qlb_best_search | k-induction | pass |
-| each accepted event leaves ingress exactly once | qlb_ingress | bounded, depth 14 | pass, cover reached |
-| each slot commits in the order table exactly once, slide requests idle | qlb_order_table | k-induction | pass |
-| no delta beat mixes bank generations | qlb_delta | pdr | pass |
-| each strike's emitted stamp strictly increases | qlb_delta | bounded, depth 24 | pass, cover reached |
-| every dirty strike is dispatched within 8 cycles | qlb_sched | bounded, depth 18 | pass, cover reached |
+| Proof | Property | Unit | Kind | Result |
+| --- | --- | --- | --- | --- |
+| level | a symbolic level's aggregate equals the sum of the orders the order table holds live at it, with clears, removals and slides free | qlb_order_table and qlb_ladder | bounded, depth 13 | pass, covers reached (a fold at step 25) |
+| best | the tracker's best is the ladder's true best 4 cycles earlier, and every token carries it, slides free | qlb_ladder and qlb_best | bounded, depth 13, each side | pass, covers reached |
+| best_search | the search returns the best of the occupancy it was sent | qlb_best_search | k-induction, each side | pass |
+| commit | the N-th accepted beat is the N-th slot and gives exactly the ladder operations of its order's state, slides, commands and credits free | qlb_ingress and qlb_order_table | bounded, depth 15 | pass, covers reached |
+| ot_commit | every slot leaves the order table exactly once, 4 cycles later, slide requests free | qlb_order_table | k-induction | pass |
+| delta_beat | every beat carries the book, bank, generation and stamp of its dispatch | qlb_delta | pdr | pass |
+| delta_bank | every parameter word a lane consumes is the newest accepted write of its dispatch's bank, fixed for its generation | qlb_sched and qlb_delta | bounded, depth 20 | pass, covers reached |
+| sched_order | the dispatch rules of a strike: stamp order, one book, forced first result, one delta a stamp | qlb_sched | bounded, depth 15 | pass, covers reached |
+| delta_stamp | each strike's stamps strictly increase at the delta port under those rules, backpressure free | qlb_delta | bounded, depth 21 | pass, cover reached |
+| sched_bound | a dirty strike is dispatched within 9 cycles of its refresh start | qlb_sched | bounded, depth 24 | pass, cover reaches exactly 9 |
+| delta_port | a result reaches the change filter 13 cycles after dispatch, and its beat leaves within 4(n + 1) cycles with ready once in 4 | qlb_delta | bounded, depth 25 | pass, covers reached |
+
+sched_bound and delta_port together give the bound of 22 + K(n + 1) cycles
+from a refresh start to the delta port that the interface note states.
 
 ## Known issues
 
@@ -147,11 +164,17 @@ bound into the units, so the same properties also compile in Verilator.
 | The scheduler is mapped with the flow's area script | With the speed script ABC ran over 30 minutes on qlb_sched_cand without finishing, and on the earlier RTL 82 minutes on qlb_sched_scan. The area script maps the unit in 50 minutes and it meets 450 MHz alone with 457.6 ps (`make synth SYN_TOP=qlb_sched`), but its figure is not from the same mapping as the other units. Splitting the candidate logic into smaller modules would let the speed script finish. See `syn/README.rst`. |
 | A side's window flag can trail its last fold by two cycles | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. Those slots are still ahead of the completion record, where the interface note allows a waiting side. |
 | Corners that no directed test forces | A slide dropped in the cycle of a rebuild add was hit 5 times in the small ladder unit test and never at full size. The drop and arm decode rely on the active and the oldest waiting book being pending, which assertions check in simulation only. A scheduler host write no longer checks a dispatch in its own cycle, because the lane reads its parameters a cycle later, and no test aims at that cycle. The soak generator assumes a slide cannot finish within 150 cycles of its slot and a command leaves its FIFO within 100 idle cycles. |
-| Formal harnesses are cut down | The level proof assumes no slide commands and no rebuild adds, and the order-table commit proof holds slide requests idle, because neither harness models the walk. The bank proof does not follow the parameter values. See `formal/README.rst`. |
 | Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | The order-table unit test does not see where a build starts after a clear ended the one before | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
-| CI takes longer than ten minutes | A clean clone of the final tree ran `bash .ci/run` in 1,252 s (about 21 minutes) on the 8-core machine while unit syntheses shared it, and closed with 46 passed, 0 failed. `make ci` builds the top-level testbench once, with coverage counters, and runs each case once. The order-table unit test runs its full-size parts side by side and takes 278 CPU seconds for both builds and all runs (`make unit-order_table`). On two cores the run will take longer, because the unit tests, the case generation and the testbench build together take over 1,700 CPU seconds. |
-| No four-state or gate-level simulation | Verilator is two-state, so the testbench's X checks cannot fire. Icarus was not run on RTL or on a netlist. |
-| The mutant table is not the one the requirements ask for, and its run is unfinished | The table holds 25 one-line faults placed by reading the RTL, not 30 on lines drawn with shuf, half in control logic. One run of `make mutants` gave results for three: two killed and one survivor, `cfg_irq_clear` (an IRQ_STATUS clear wins over a set in the same cycle). It is not equivalent, and no case lands the clear in the cycle of a set, so it is a testbench weakness. The other 22 have no result, because each full-size testbench build took about 25 minutes on a shared machine. See "Deliberate test bugs" in the testbench note. |
-| Place and route | `make pnr` is not written. |
 | Full-size elaboration is outside CI | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
+| The level proof does not reach a slide's folds | `level` is bounded at 13 steps, the most that decides within the CI budget (step 13 alone ran over 10 minutes with yices, and bitwuzla and boolector were no faster). A slide accepted in the first slot is still in its walk at step 13, so rebuild adds, quiet sums and folds are checked only by the same checker bound into the testbench, which tracks every level of every case. Its cover task reaches a fold at step 25. No assumption removes a feature. |
+| Stamp order and the dirty-strike bound are each two proofs | `sched_order` and `delta_stamp`, and `sched_bound` and `delta_port`, are joined at the dispatch port, because a run of qlb_sched and qlb_delta together did not reach a second beat of a strike within 5 minutes. `delta_bank` starts at the scheduler's host write port, because with qlb_cfg and its AXI4-Lite handshakes in the model its cover was not reached within 28 steps. The bound holds for a refresh that starts with the delta unit idle and no sched command queued, while the host is quiet (`m_quiet`), and is checked for refreshes that start by step 14. In the testbench the bound checker follows one strike (`+fv_bound_strike`) with the full-size bound of a 4,096-strike chain, so it finds a strike that is never dispatched, not a late one. |
+| Formal proofs that read internal signals | The best, commit, level and delta checkers read a few internal signals of their units through `bind`, so a rename there must be followed in the checker. The best proof cuts the level and snapshot FIFO storage, so the bests and flags of a beat at the level port are not in it. The commit proof takes the sequence verdict and subscription match from the slot, and a FULL refusal from the table's count. |
+| Place and route does not close | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 243,544 cells with 50 register-file macros (`make pnr-synth-qlb_top`), so `make pnr` lays the block out unit by unit. Only `qlb_ladder` has run (27,728 cells, 18 macros, utilization 40.8%). After global route, with estimated parasitics, it had setup slack 266.8 ps and hold slack 52.5 ps at WC, and 1,190.4 ps and 15.8 ps at BC. Its detailed route was killed by the system after 30 minutes at 11.6 GB, with 8,929 violations left after the first iteration. The other seven units have not been laid out, and the order table (115,060 cells, most of them the rebuild add queue `qlb_ot_addq`) is beyond the machine's memory. There is no routed-net count, DRC count or post-route timing. See `syn/README.rst`. |
+| RAM wire share is known only up to global route | From the ladder at the reduced size, before placement and after global route: address and enable nets lost 340 to 620 ps of slack, write data 65 to 350 ps and read data at most 141 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
+| The netlist top-level test has no result | `make gl-test` was stopped after Verilator had elaborated the 358,355-cell netlist for 50 minutes at 3.6 GB, and a build flattened onto the cells' Liberty functions ran out of memory at 6.9 GB on the shared machine. That netlist was synthesized before the reduced build's 256-bit RAM threshold, so its RAMs of at most 4,096 bits are flops. |
+| The four-state check runs at the reduced size, and on the RTL through Yosys | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
+| The model fails on unknown books at the reduced size | A read of BOOK_STATE or BOOK_CNT for a book at or above NUM_BOOKS raises an IndexError in the model, where the RTL returns 0. The reduced case reads books 0 and 1 only. |
+| make mutants runs past ten minutes | With 4 jobs it ran in 716 s on the shared machine. The unit builds take most of each mutant's 14 to 127 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| Some cover points use fixed windows | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
+| The whole-block synthesis predates the ladder's partial-flag split | The whole-block figures of `make synth` (109.5 ps) were measured before the ladder change that took the ladder alone to 329.0 ps, and the run was not repeated. |
