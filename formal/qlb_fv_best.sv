@@ -159,9 +159,11 @@ module qlb_fv_best
 
   // TRACKER STATE
   best_t tracker_best;
+  logic  tracker_found;
 
-  assign tracker_best.found = i_best_valid[check_book][check_side];
-  assign tracker_best.price = tracker_best.found
+  assign tracker_found      = i_best_valid[check_book][check_side];
+  assign tracker_best.found = tracker_found;
+  assign tracker_best.price = tracker_found
       ? (i_best_base[check_book] + PRICE_W'(i_best_offset[check_book][check_side])) : '0;
 
   // TOKEN
