@@ -350,8 +350,13 @@ their state in arrays indexed by strike. The bound checker follows one strike,
 strike 0 unless ``+fv_bound_strike=N`` is given, and the port checker follows
 one dispatch lane at a time, the next one whenever the last has left. The
 ``m_*`` assumptions run as checks of what the design and the testbench give,
-with three exceptions where the testbench does not keep the proof's
+with four exceptions where the testbench does not keep the proof's
 environment:
+
+* the cases name sched commands for another feed, bind a book again to
+  another feed and resync feeds, all of which the interface note allows, so
+  ``m_token_feed``, ``m_seq_rises`` and ``m_scmd_feed`` are assumed in the
+  proofs only and are not checked in simulation;
 
 * the consumer model holds ``i_dlt_tready`` low for any number of cycles, so
   the port checker drops a watched beat when the consumer stalls past

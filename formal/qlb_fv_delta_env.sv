@@ -117,16 +117,22 @@ module qlb_fv_delta_env
 
   m_token_gap :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) token_gap);
-  m_token_feed :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) token_feed);
   m_token_dropped :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) token_dropped);
+  m_prm_held :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) prm_held);
+
+  // The host may name another feed, rebind a book or resync a feed backwards,
+  // so the testbench breaks these three on purpose. They narrow the proofs
+  // only, and simulation does not check them.
+`ifdef FORMAL
+  m_token_feed :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) token_feed);
   m_seq_rises :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) token_rises);
   m_scmd_feed :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) scmd_feed);
-  m_prm_held :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) prm_held);
+`endif
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
