@@ -111,8 +111,8 @@ from the Python reference model.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| event beat to first delta, event inputs registered | at most 40 cycles | 39 cycles in each of the ten cases that measure it | make tb-test |
-| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 166 cycles | make tb-test (deltas, restarts) |
+| event beat to first delta, event inputs registered | at most 40 cycles | 39 cycles, the worst over every case that measures it | make test |
+| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 166 cycles | make test (deltas, restarts) |
 | chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | 174 cycles | make tb-test (unbalanced_chain) |
 | chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | 238 cycles | make tb-test (unbalanced_chain) |
 | sustained input with no backpressure | one event every 2 cycles | o_ev_tready never fell | make test (random_books, dr1_named_commands, reconfig_load) |
@@ -120,14 +120,19 @@ from the Python reference model.
 | maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
-| RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (675 of 686), branches 95.8% (1,015 of 1,060) | make coverage |
-| deliberate test bugs killed by the top-level cases, of 25 in the mutant table | every survivor gets a test or is shown equivalent | 2 killed, 1 survived, 0 invalid, 22 without a result yet | make mutants |
-| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz | 109.5 ps (ladder, -224.4 ps before its timing changes), 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), 457.6 ps (scheduler, mapped with the flow's area script) | make synth SYN_TOP=<unit> |
-| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 109.5 ps (1,515,214 cells, 2,538 RAM macros, no failing endpoint; worst path inside the ladder, worst between units 857.3 ps from cfg to the scheduler) | make synth |
+| RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (677 of 688), branches 95.8% (1,019 of 1,064) | make coverage |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors, 478 s with 4 jobs | make mutants |
+| functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 329.0 ps (ladder, 109.5 ps before its partial-flag split), 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), 457.6 ps (scheduler, mapped with the flow's area script) | make synth SYN_TOP=<unit> |
+| worst setup slack before placement, slow corner, whole block, before the ladder's partial-flag split | at least 0 ps at 450 MHz | 109.5 ps (1,515,214 cells, 2,538 RAM macros, no failing endpoint; worst path inside the ladder, worst between units 857.3 ps from cfg to the scheduler) | make synth |
 | per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765) before the block owner copies, which add 4,352; qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots for 171 folds | make test (slide_guard) |
+| reduced-size case on the RTL | | 1 passed, 0 failed (216 level beats, 136 deltas) | make reduced-test |
+| control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
+| control outputs known after reset from X, synthesized netlist, reduced size | every control output known | the same, on 358,355 cells with 40 macros | make xcheck-gl |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 18 min 50 s on the 8-core machine, 50 passed, 0 failed | .ci/run |
 
 ## Formal proofs
 
@@ -175,6 +180,6 @@ from a refresh start to the delta port that the interface note states.
 | The netlist top-level test has no result | `make gl-test` was stopped after Verilator had elaborated the 358,355-cell netlist for 50 minutes at 3.6 GB, and a build flattened onto the cells' Liberty functions ran out of memory at 6.9 GB on the shared machine. That netlist was synthesized before the reduced build's 256-bit RAM threshold, so its RAMs of at most 4,096 bits are flops. |
 | The four-state check runs at the reduced size, and on the RTL through Yosys | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
 | The model fails on unknown books at the reduced size | A read of BOOK_STATE or BOOK_CNT for a book at or above NUM_BOOKS raises an IndexError in the model, where the RTL returns 0. The reduced case reads books 0 and 1 only. |
-| make mutants runs past ten minutes | With 4 jobs it ran in 716 s on the shared machine. The unit builds take most of each mutant's 14 to 127 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| make mutants | With 4 jobs it ran in 478 s in CI beside the other targets, and in 716 s on a machine loaded by other builds. The unit builds take most of each mutant's 14 to 127 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
 | Some cover points use fixed windows | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
 | The whole-block synthesis predates the ladder's partial-flag split | The whole-block figures of `make synth` (109.5 ps) were measured before the ladder change that took the ladder alone to 329.0 ps, and the run was not repeated. |
