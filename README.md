@@ -64,8 +64,12 @@ The ports, formats, arithmetic and registers are specified in
 | dv/tests/cases/ | stimulus and expected files, written by the model at build time (`make cases`) and not kept in git |
 | dv/tb/ | directed top-level testbench |
 | dv/unit/ | unit testbenches of the hardest units |
+| dv/cov/ | coverage report and its exclusion and known-miss lists |
+| dv/mutants/ | table of deliberate test bugs and its runner |
+| dv/xcheck/ | four-state reset check and the reduced-size and netlist targets |
+| dv/asap7/ | simulation model of the register-file macro and the RAM mapping test |
 | formal/ | SymbiYosys proofs at the small size |
-| syn/ | ASAP7 synthesis, timing and elaboration scripts |
+| syn/ | ASAP7 synthesis, timing and elaboration scripts, and the layout config in `syn/pnr/` |
 | doc/ | interface, design review and testbench notes |
 | sw/include/ | register header |
 
