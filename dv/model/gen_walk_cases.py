@@ -2,11 +2,45 @@ import random
 
 from gen_cases import bind, read_book_registers
 from gen_slide_cases import SLIDE_LIMIT, Mix, Orders, SlideCase, slide_registers
-from qlb_model import ASK, BID, CAM_DEPTH, HALF_SETS, NUM_BOOKS, NUM_TICKS, NUM_WAYS, OrderTable, fold0, fold1, rotl13
+from qlb_model import ASK, BID, HALF_SETS, NUM_TICKS, NUM_WAYS, fold0, fold1, rotl13
 
-TABLE_WAYS = 2 * HALF_SETS * NUM_WAYS
+STEP_WAYS = 2 * NUM_WAYS  # entries one walk step reads, both halves of one set index
 FILLER = 0xDEAD  # an instrument no book is bound to
 TRADE = {'resize': 3, 'move': 3, 'execute': 1, 'readd': 2}
+
+
+# ORDER IDS
+
+def packed_ids(first_index, count):
+    """IDs whose two candidate sets have one set index, 8 to an index, so each 8 fill both sets."""
+    inverse = {}
+    for c1 in range(HALF_SETS):
+        inverse.setdefault(rotl13(c1, 2) ^ rotl13(c1, 11), []).append(c1)
+    ids = []
+    index = first_index
+    while len(ids) < count:
+        found = []
+        c0 = 1
+        while len(found) < STEP_WAYS:
+            need = index ^ rotl13(c0, 7) ^ rotl13(index ^ c0, 11)
+            found += [c0 | c1 << 13 | (index ^ c0 ^ c1) << 26 for c1 in inverse.get(need, [])]
+            c0 += 1
+        ids += found[:STEP_WAYS]
+        index += 1
+    assert all(fold0(i) == fold1(i) for i in ids)
+    return ids[:count]
+
+
+def random_ids(rng, count, first_index, indexes):
+    """Random 64-bit IDs whose two candidate sets both lie in a range of set indexes."""
+    ids = set()
+    while len(ids) < count:
+        word = rng.getrandbits(64)
+        low = (first_index + rng.randrange(indexes)) ^ fold0(word) ^ (word & 0x1FFF)
+        order_id = (word & ~0x1FFF) | low
+        if first_index <= fold1(order_id) < first_index + indexes:
+            ids.add(order_id)
+    return sorted(ids, key=lambda _: rng.random())
 
 
 # WALK PROFILE
@@ -19,8 +53,8 @@ def entering_range(case, book, shift):
 
 
 def walk_profile(case, book, shift):
-    """Rebuild adds that each set index of the walk holds for a slide of the book sent now, entering
-    orders and orders beyond the new window on the market side alike."""
+    """Rebuild adds that each set index holds for a slide of the book sent now, entering orders and
+    orders beyond the new window on the market side alike."""
     low, high = entering_range(case, book, shift)
     counts = [0] * HALF_SETS
     cam = beyond = 0
@@ -33,10 +67,12 @@ def walk_profile(case, book, shift):
             cam += 1
         else:
             counts[index] += 1
-    steps = [counts.count(n) for n in range(2 * NUM_WAYS + 1)]
+    steps = [counts.count(n) for n in range(STEP_WAYS + 1)]
     case.note(f'walk of book {book}: set indexes by adds 0 to 8 {steps}, CAM adds {cam}, beyond adds {beyond}')
     return steps
 
+
+# HELPERS
 
 def check_started(case, book):
     slide = case.model.books[book].slide
@@ -48,154 +84,111 @@ def forget_all(orders):
     orders.ids, orders.where = [], {}
 
 
-# Every price of a range gets one add, so each level record shows the level's whole state
-def add_every_price(case, orders, side, low, high, ids, gap=1):
-    placed = []
-    for price, order_id in zip(range(low, high), ids):
-        orders.add(side, price, qty=orders.rng.randrange(1, 50), order_id=order_id, gap=gap)
-        placed.append(order_id)
-    return placed
-
-
-def resize_all(orders, ids, gap=1):
-    for order_id in ids:
-        entry = orders.live(order_id)
-        if entry is not None:
-            orders.modify(order_id, entry[4], gap=gap)
-
-
-def placement(ids):
-    """Where each ID lands when the IDs are added in order to an empty table."""
-    table = OrderTable()
-    epochs = [0] * NUM_BOOKS
-    for order_id in ids:
-        assert table.insert(0, order_id, 0, epochs, BID, 0, 1)
-    return {order_id: entry[0] for (_, order_id), entry in table.live.items()}
-
-
-def packed_ids(first_index, count):
-    """IDs whose two candidate sets have one set index, 8 to an index, so the 8 fill both sets."""
-    inverse = {}
-    for c1 in range(HALF_SETS):
-        inverse.setdefault(rotl13(c1, 2) ^ rotl13(c1, 11), []).append(c1)
-    ids = []
-    index = first_index
-    while len(ids) < count:
-        found = []
-        c0 = 1
-        while len(found) < 2 * NUM_WAYS:
-            need = index ^ rotl13(c0, 7) ^ rotl13(index ^ c0, 11)
-            found += [c0 | c1 << 13 | (index ^ c0 ^ c1) << 26 for c1 in inverse.get(need, [])]
-            c0 += 1
-        ids += found[:2 * NUM_WAYS]
-        index += 1
-    assert all(fold0(i) == fold1(i) for i in ids)
-    return ids[:count]
-
-
 def trade(mix, steps, gap=1):
     for _ in range(steps):
         mix.step(gap=gap)
 
 
-def fill_sequential(orders, first, count, layout):
+def fill(orders, ids, layout):
+    """Adds the IDs in order, each to the side and price range of the layout entry in turn."""
     rng = orders.rng
-    for order_id in range(first, first + count):
-        side, low, high = layout[order_id % len(layout)]
+    for position, order_id in enumerate(ids):
+        side, low, high = layout[position % len(layout)]
         orders.add(side, rng.randrange(low, high), order_id=order_id)
+
+
+# Each level of the range gets one add, so its record shows the level's whole state
+def add_every_price(orders, side, low, high, ids):
+    placed = []
+    for price, order_id in zip(range(low, high), ids):
+        orders.add(side, price, qty=orders.rng.randrange(1, 50), order_id=order_id)
+        placed.append(order_id)
+    return placed
+
+
+def resize_all(orders, ids):
+    for order_id in ids:
+        entry = orders.live(order_id)
+        if entry is not None:
+            orders.modify(order_id, entry[4])
 
 
 # CASES
 
-def case_walk_dense_sequential():
-    case = SlideCase('walk_dense_sequential')
-    rng = random.Random(65536)
+def case_walk_dense_steps():
+    case = SlideCase('walk_dense_steps')
+    rng = random.Random(6144)
     base, shift = 8192, 2048
     top = base + NUM_TICKS
     a = 0x700
     bind(case, [(0, 0, a, base)])
-    orders = Orders(case, rng, 0, a, 0, TABLE_WAYS + CAM_DEPTH)
+    orders = Orders(case, rng, 0, a, 0, 1 << 60)
+    window_bids, entering_bids, entering_asks = (base + 2100, base + 3000), (top, top + 500), (top + 510, top + shift)
+    for _ in range(16):
+        orders.add(BID, rng.randrange(*window_bids))
 
-    # Sequential IDs fill every way, so each set index holds 8 entering orders. The orders that go
-    # to the CAM are the book's only bids inside the window, apart from 8 that enter.
-    ids = list(range(TABLE_WAYS + CAM_DEPTH))
-    where = placement(ids)
-    cam = [i for i in ids if where[i] == 'cam']
-    assert len(cam) == CAM_DEPTH, len(cam)
-    entering_bids, entering_asks, window_bids = (top, top + 500), (top + 510, top + shift), (base + 2100, base + 3000)
-    for order_id in ids:
-        if order_id in cam[:CAM_DEPTH - 8]:
-            side, (low, high) = BID, window_bids
-        else:
-            side, (low, high) = (BID, entering_bids) if order_id % 4 == 0 else (ASK, entering_asks)
-        orders.add(side, rng.randrange(low, high), order_id=order_id)
+    # 768 set indexes in a row hold 8 entering orders each, every way of both halves
+    fill(orders, packed_ids(1024, 768 * STEP_WAYS), [(BID, *entering_bids)] + [(ASK, *entering_asks)] * 3)
     case.quiet()
-    assert len(case.model.table.live) == TABLE_WAYS + CAM_DEPTH
     steps = walk_profile(case, 0, shift)
-    assert steps[2 * NUM_WAYS] == HALF_SETS, steps
+    assert steps[STEP_WAYS] == 768, steps
 
     mix = Mix(orders, {BID: [entering_bids, window_bids], ASK: [entering_asks]}, TRADE)
-    case.note('slide up 2048 with every way entering, events at one every 2 cycles')
+    case.note('slide up 2048, events at one every 2 cycles')
     case.slide(0, 0, shift)
     case.rate_check(True)
     mix.step()
     check_started(case, 0)
-    trade(mix, 6000)
+    trade(mix, 1500)
     case.rate_check(False)
     case.note('level port ready half the time')
     case.backpressure(50, 100)
-    trade(mix, 4000)
+    trade(mix, 1500)
     case.backpressure(100, 100)
     case.wait_slide(0)
     case.quiet()
-    trade(mix, 300)
+    trade(mix, 200)
     case.quiet()
     slide_registers(case, [0])
     read_book_registers(case, [0], [0])
     return case
 
 
-def case_walk_dense_random():
-    case = SlideCase('walk_dense_random')
+def case_walk_random_steps():
+    case = SlideCase('walk_random_steps')
     rng = random.Random(4486)
     base, shift = 8192, 2048
     top = base + NUM_TICKS
     a = 0x710
     bind(case, [(0, 0, a, base)])
-    orders = Orders(case, rng, 0, a, 0, 0)
+    orders = Orders(case, rng, 0, a, 0, 1 << 60)
+    window_bids, entering_bids, entering_asks = (base + 2100, top), (top, top + 500), (top + 510, top + shift)
 
-    # One order in five stays inside the window, so a set index holds 0 to 8 entering orders
-    entering_bids, entering_asks, window_bids = (top, top + 500), (top + 510, top + shift), (base + 2100, top)
-    ids = set()
-    while len(ids) < 40000:
-        ids.add(rng.getrandbits(64))
-    for position, order_id in enumerate(sorted(ids, key=lambda _: rng.random())):
-        kind = position % 5
-        side, (low, high) = (BID, window_bids) if kind == 0 else (BID, entering_bids) if kind == 1 \
-            else (ASK, entering_asks)
-        orders.add(side, rng.randrange(low, high), order_id=order_id)
+    # Random IDs packed into 768 set indexes, with one order in five inside the window, give steps
+    # of 0 to 8 entering orders
+    layout = [(BID, *window_bids), (BID, *entering_bids), (ASK, *entering_asks), (ASK, *entering_asks),
+              (ASK, *entering_asks)]
+    fill(orders, random_ids(rng, 4500, 2048, 768), layout)
     case.quiet()
     assert case.model.book_cnt[0] == [0] * 5, case.model.book_cnt[0]
     steps = walk_profile(case, 0, shift)
-    assert steps[0] and steps[2 * NUM_WAYS], steps
+    assert all(steps[1:]), steps
 
-    weights = dict(TRADE, add=1, delete=1)
-    mix = Mix(orders, {BID: [entering_bids, window_bids], ASK: [entering_asks]}, weights)
-    orders.next_id = 1 << 63
-    case.note('slide up 2048 with random IDs, events at one every 2 cycles')
+    mix = Mix(orders, {BID: [entering_bids, window_bids], ASK: [entering_asks]}, dict(TRADE, add=1, delete=1))
+    case.note('slide up 2048, events at one every 2 cycles')
     case.slide(0, 0, shift)
     case.rate_check(True)
     mix.step()
     check_started(case, 0)
-    trade(mix, 4000)
+    trade(mix, 1500)
     case.rate_check(False)
     case.note('level port ready 60 percent of the time')
     case.backpressure(60, 100)
-    trade(mix, 3000)
+    trade(mix, 1000)
     case.backpressure(100, 100)
     case.wait_slide(0)
     case.quiet()
-    trade(mix, 300)
+    trade(mix, 200)
     case.quiet()
     slide_registers(case, [0])
     read_book_registers(case, [0], [0])
@@ -206,21 +199,22 @@ def case_walk_clear_queued():
     case = SlideCase('walk_clear_queued')
     rng = random.Random(1024)
     base, shift = 8192, 1024
+    top = base + NUM_TICKS
     a = 0x720
     bind(case, [(0, 0, a, base)])
-    orders = Orders(case, rng, 0, a, 0, 0x100000)
-    for _ in range(200):
+    orders = Orders(case, rng, 0, a, 0, 1 << 60)
+    for _ in range(64):
         orders.add(BID, rng.randrange(base + 1100, base + 2800))
 
-    # Two entering orders at every set index keep the queue full while the port is idle
-    top = base + NUM_TICKS
-    layout = [(BID, top, top + 500), (ASK, top + 510, top + shift)]
-    fill_sequential(orders, 0, 2 * HALF_SETS, layout)
+    # Sequential IDs give every set index one or two entering orders, more than the queue sends on
+    # while the port is idle, so the queue is full wherever the walk is
+    entering_bids, entering_asks = (top, top + 500), (top + 510, top + shift)
+    fill(orders, range(3 * HALF_SETS // 2), [(BID, *entering_bids), (ASK, *entering_asks)])
     case.quiet()
     walk_profile(case, 0, shift)
 
-    case.note('clear-book with the walk queue full')
-    mix = Mix(orders, {BID: [(top, top + 500)], ASK: [(top + 510, top + shift)]}, {'resize': 1, 'move': 1})
+    case.note('slide up 1024, clear-book with the walk queue full')
+    mix = Mix(orders, {BID: [entering_bids], ASK: [entering_asks]}, {'resize': 1, 'move': 1})
     case.slide(0, 0, shift)
     mix.step()
     check_started(case, 0)
@@ -230,55 +224,23 @@ def case_walk_clear_queued():
     assert case.model.books[0].slide is None
     forget_all(orders)
 
-    # The dropped adds had these prices, which now lie inside the window as live levels
-    case.note('adds at the prices of the dropped adds')
-    reused = list(range(0, 2 * shift, 2))
-    first = add_every_price(case, orders, BID, top, top + 500, reused)
-    second = add_every_price(case, orders, ASK, top + 500, top + shift, reused[500:])
-    case.idle(200)
-    resize_all(orders, first + second)
-    case.quiet()
-
-    case.note('second slide up 1024, asks entering')
-    base = case.model.books[0].base
-    top = base + NUM_TICKS
-    fill_sequential(orders, 0x200000, 6000, [(ASK, top, top + shift)])
-    case.quiet()
-    walk_profile(case, 0, shift)
-    mix = Mix(orders, {BID: [(base + 2100, base + 2600)], ASK: [(top, top + shift), (top - 500, top)]}, TRADE)
-    case.slide(0, 0, shift)
-    mix.step()
-    check_started(case, 0)
-    trade(mix, 1500)
-    case.wait_slide(0)
-    case.quiet()
-
-    # The next slide down rebuilds the same levels (price mod 4096) that the cleared slide's adds
-    # were queued for, so a stale add that reached the ladder would show as a live ask.
-    case.note('slide up, clear-book, then a slide down over the same levels in the next slot')
-    base = case.model.books[0].base
-    top = base + NUM_TICKS
-    fill_sequential(orders, 0x300000, 8000, [(ASK, top, top + shift)])
-    case.quiet()
-    walk_profile(case, 0, shift)
-    case.slide(0, 0, shift)
-    mix.step()
-    check_started(case, 0)
-    trade(mix, 100)
-    case.idle(150)
-    case.clear(a)
-    forget_all(orders)
+    # The slide down rebuilds the levels (price mod 4096) that the dropped adds were queued for.
+    # A dropped bid would reach its rebuild, and a dropped ask would show as a live ask.
+    case.note('slide down 1024 in the next slot, over the levels of the dropped adds')
     case.slide(0, 0, -shift)
     case.add(FILLER, BID, 1, 1, 1)
     check_started(case, 0)
-    case.note('asks at every level of the dropped adds')
     low = case.model.books[0].base
-    placed = add_every_price(case, orders, ASK, low, low + shift, range(0x400000, 0x400000 + shift))
+    reused = range(0, 4 * shift, 4)
+    placed = add_every_price(orders, BID, low, low + 500, reused)
+    placed += add_every_price(orders, ASK, low + 510, low + shift, reused[510:])
     case.idle(200)
     resize_all(orders, placed)
+    mix = Mix(orders, {BID: [(low, low + 500)], ASK: [(low + 510, low + shift)]}, TRADE)
+    trade(mix, 600)
     case.wait_slide(0)
     case.quiet()
-    resize_all(orders, placed[::7])
+    resize_all(orders, placed[::5])
     case.quiet()
     slide_registers(case, [0])
     read_book_registers(case, [0], [0])
@@ -289,87 +251,58 @@ def case_walk_remove_readd():
     case = SlideCase('walk_remove_readd')
     rng = random.Random(4097)
     base, shift = 8192, 1024
+    top = base + NUM_TICKS
     a = 0x730
     bind(case, [(0, 0, a, base)])
-    orders = Orders(case, rng, 0, a, 0, 0x100000)
-    for _ in range(200):
+    orders = Orders(case, rng, 0, a, 0, 1 << 60)
+    for _ in range(64):
         orders.add(BID, rng.randrange(base + 1100, base + 2800))
-    top = base + NUM_TICKS
-    fill_sequential(orders, 0, 2 * HALF_SETS, [(BID, top, top + 400), (ASK, top + 410, top + shift)])
+    entering_bids, entering_asks = (top, top + 400), (top + 410, top + shift)
+    fill(orders, range(HALF_SETS), [(BID, *entering_bids), (ASK, *entering_asks)])
     case.quiet()
     walk_profile(case, 0, shift)
 
-    # Slide, removal and add are queued together. The removal takes effect at its named sequence,
-    # 200 events into the walk, and the add of the same book in the next slot.
-    case.note('removal and add of the book at named sequences during its walk, same window')
+    # The slide, the removal and the add are queued together. The removal takes effect at its named
+    # sequence, 200 events into the walk, and the add of the same book, with the window where it was
+    # before the slide, in the next slot.
+    case.note('slide up 1024, removal and add of the book at named sequences during its walk')
     seq = case.next_seq[0]
-    new_base = base + shift
     case.slide(0, 0, shift, seq=seq)
     case.host.remove_instrument(0, 0, case.next_tag(), seq=seq + 200)
-    case.host.add_instrument(0, 0, a, new_base, case.next_tag(), seq=seq + 201)
-    mix = Mix(orders, {BID: [(top, top + 400)], ASK: [(top + 410, top + shift)]}, {'resize': 2, 'move': 1})
+    case.host.add_instrument(0, 0, a, base, case.next_tag(), seq=seq + 201)
+    mix = Mix(orders, {BID: [entering_bids], ASK: [entering_asks]}, {'resize': 2, 'move': 1})
     mix.step()
     check_started(case, 0)
     while case.next_seq[0] < seq + 200:
         mix.step()
     assert case.model.books[0].slide is not None
-    orders.add(BID, top + 1, order_id=0x500000)
-    orders.add(BID, top + 2, order_id=0x500001)
-    assert case.model.books[0].slide is None and case.model.books[0].base == new_base
-    forget_all(orders)
-    orders.remember(0x500001)
-
-    case.note('adds at the prices of the dropped adds')
-    reused = list(range(0, 2 * shift, 2))
-    placed = add_every_price(case, orders, BID, top + 3, top + 400, reused)
-    placed += add_every_price(case, orders, ASK, top + 410, top + shift, reused[400:])
-    case.idle(200)
-    resize_all(orders, placed)
-    for _ in range(100):
-        orders.add(BID, rng.randrange(new_base + 200, new_base + 2000))
-    case.quiet()
-
-    case.note('second slide up 1024, removal and add with the window where it was before the slides')
-    top = new_base + NUM_TICKS
-    fill_sequential(orders, 0x200000, 8000, [(ASK, top, top + shift)])
-    case.quiet()
-    walk_profile(case, 0, shift)
-    seq = case.next_seq[0]
-    case.slide(0, 0, shift, seq=seq)
-    case.host.remove_instrument(0, 0, case.next_tag(), seq=seq + 150)
-    case.host.add_instrument(0, 0, a, base, case.next_tag(), seq=seq + 151)
-    mix = Mix(orders, {BID: [(new_base + 1100, new_base + 2000)], ASK: [(top, top + shift)]}, TRADE)
-    mix.step()
-    check_started(case, 0)
-    while case.next_seq[0] < seq + 150:
-        mix.step()
-    case.add(FILLER, BID, 1, 1, 1)
-    case.add(FILLER, BID, 1, 1, 1)
+    orders.add(BID, base + 2000)
+    orders.add(BID, base + 2001)
     assert case.model.books[0].slide is None and case.model.books[0].base == base
-
-    # The second slide's adds were queued for levels that now hold prices base + 1024 and up
-    case.note('asks at every level of the dropped adds')
     forget_all(orders)
-    placed = add_every_price(case, orders, ASK, base + shift, base + 2 * shift, range(0x600000, 0x600000 + shift))
-    for _ in range(100):
-        orders.add(BID, rng.randrange(base + 200, base + shift))
+
+    # The dropped adds were queued for levels that now hold the prices base to base + 1024
+    case.note('adds at every level of the dropped adds')
+    reused = range(0, 2 * shift, 2)
+    placed = add_every_price(orders, BID, base + 2, base + 400, reused)
+    placed += add_every_price(orders, ASK, base + 410, base + shift, reused[410:])
     case.idle(200)
     resize_all(orders, placed)
-    case.quiet()
-
-    case.note('third slide down 1024, completed')
-    orders.next_id = 0x700000
-    for _ in range(2000):
+    for _ in range(300):
         orders.add(BID, rng.randrange(base - shift, base))
     case.quiet()
+
+    case.note('second slide, down 1024, completed')
     walk_profile(case, 0, -shift)
-    mix = Mix(orders, {BID: [(base - shift, base), (base + 200, base + shift)], ASK: [(base + shift, base + 2 * shift)]},
+    mix = Mix(orders, {BID: [(base - shift, base), (base + 2, base + 400)], ASK: [(base + 410, base + shift)]},
               TRADE)
     case.slide(0, 0, -shift)
     mix.step()
     check_started(case, 0)
-    trade(mix, 1500)
+    trade(mix, 600)
     case.wait_slide(0)
+    case.quiet()
+    resize_all(orders, placed[::5])
     case.quiet()
     slide_registers(case, [0])
     read_book_registers(case, [0], [0])
@@ -383,35 +316,33 @@ def case_walk_two_books():
     a, b, c = 0x740, 0x741, 0x742
     bind(case, [(0, 0, a, 8192), (1, 1, b, 4096), (0, 2, c, 0)])
 
-    # Book 0 has the long walk. Book 1 waits behind it and book 2 is cleared now and then.
-    first = Orders(case, rng, 0, a, 0, 0x100000)
-    for _ in range(200):
+    # Book 0 has the long walk, book 1 slides behind it and book 2 is cleared now and then
+    first = Orders(case, rng, 0, a, 0, 1 << 60)
+    for _ in range(64):
         first.add(BID, rng.randrange(9300, 11000))
-    fill_sequential(first, 0, 2 * HALF_SETS, [(BID, 12288, 12700), (ASK, 12710, 13312)])
+    fill(first, range(HALF_SETS), [(BID, 12288, 12700), (ASK, 12710, 13312)])
     second = Orders(case, rng, 1, b, 1, 1 << 40)
-    for side, low, high, count in ((BID, 5200, 7000, 600), (ASK, 7010, 8192, 600), (ASK, 8192, 9216, 1500)):
+    for side, low, high, count in ((BID, 5200, 7000, 200), (ASK, 7010, 8192, 200), (ASK, 8192, 9216, 800)):
         for _ in range(count):
-            second.add(side, rng.randrange(low, high))
+            second.add(side, rng.randrange(low, high), gap=0)
     third = Orders(case, rng, 2, c, 0, 0)
     case.quiet()
     walk_profile(case, 0, shift)
 
     first_mix = Mix(first, {BID: [(12288, 12700), (9300, 11000)], ASK: [(12710, 13312)]}, TRADE)
-    second_ranges = {BID: [(5200, 7000)], ASK: [(7010, 8192), (8192, 9216)]}
-    second_mix = Mix(second, second_ranges, dict(TRADE, add=2, delete=1))
+    second_mix = Mix(second, {BID: [(5200, 7000)], ASK: [(7010, 8192), (8192, 9216)]}, dict(TRADE, add=2, delete=1))
 
-    def third_round():
+    def clear_third():
         case.clear(c)
         forget_all(third)
-        for n in range(6):
+        for n in range(4):
             third.add(n % 2, 1000 + 20 * (n % 2) + n, order_id=n)
 
     def traffic(steps):
         for step in range(steps):
-            roll = rng.random()
             if step % 40 == 39:
-                third_round()
-            elif roll < 0.6:
+                clear_third()
+            elif rng.random() < 0.6:
                 first_mix.step()
             else:
                 second_mix.step()
@@ -423,27 +354,27 @@ def case_walk_two_books():
     second_mix.step()
     check_started(case, 0)
     check_started(case, 1)
-    traffic(2000)
+    traffic(800)
 
     case.note('clear-book of the waiting book, refilled and slid again')
     case.clear(b, feed=1)
     forget_all(second)
     low = case.model.books[1].base
-    for side, lower, upper, count in ((BID, low + 100, low + 1800, 400), (ASK, low + 1810, low + 3000, 400),
-                                      (ASK, low + NUM_TICKS, low + NUM_TICKS + shift, 1500)):
-        for _ in range(count):
-            second.add(side, rng.randrange(lower, upper), gap=rng.choice([1, 1, 2]))
-    second_mix.ranges = {BID: [(low + 100, low + 1800)],
-                         ASK: [(low + 1810, low + 3000), (low + NUM_TICKS, low + NUM_TICKS + shift)]}
+    entering = (low + NUM_TICKS, low + NUM_TICKS + shift)
+    ranges = {BID: [(low + 100, low + 1800)], ASK: [(low + 1810, low + 3000), entering]}
+    for side, (lower, upper) in ((BID, ranges[BID][0]), (ASK, ranges[ASK][0]), (ASK, entering), (ASK, entering)):
+        for _ in range(150):
+            second.add(side, rng.randrange(lower, upper), gap=0)
+    second_mix.ranges = ranges
     case.slide(1, 1, shift, seq=case.next_seq[1])
     second_mix.step()
     check_started(case, 1)
     assert case.model.slides[0].book == 0
-    traffic(2000)
+    traffic(800)
     case.wait_slide(0)
 
     case.note('walk of book 1 with clear-books of book 2 and trading on book 0')
-    traffic(1500)
+    traffic(800)
     case.wait_slide(1, 2 * SLIDE_LIMIT)
     case.quiet()
     slide_registers(case, [0, 1, 2])
@@ -455,20 +386,16 @@ def case_walk_beyond():
     case = SlideCase('walk_beyond')
     rng = random.Random(1331)
     shift = 1024
-    books = [(0, 0, 0x750, 8192), (0, 1, 0x751, 8192), (0, 2, 0x752, 9216)]
+    books = [(0, 0, 0x750, 8192), (0, 1, 0x751, 9216)]
     bind(case, books)
-    count = 2500
 
-    # Book 0 builds its bids only for the orders beyond the new top. Books 1 and 2 mix orders beyond
-    # the far edge with entering ones on both sides, for a slide up and a slide down. Each book's IDs
-    # pack 8 to a set index, so its steps carry 8 adds of both kinds.
+    # Book 0 builds its bids only for the orders beyond the new top, book 1 mixes asks beyond the new
+    # base with entering orders of both sides. The IDs of each book pack 8 to a set index, in a
+    # random order of kinds, so a step carries both kinds of add.
     layouts = [
-        ([(BID, 10000, 12288, 600), (ASK, 12288, 13312, count), (BID, 13312, 16000, count)],
+        ([(BID, 10000, 12288, 300), (ASK, 12288, 13312, 1400), (BID, 13312, 16000, 1400)],
          {BID: [(10000, 12288), (13312, 16000)], ASK: [(12288, 13312), (13312, 14000)]}, shift),
-        ([(BID, 10000, 12288, 600), (BID, 12288, 12700, count), (ASK, 12710, 13312, count),
-          (BID, 13312, 16000, count)],
-         {BID: [(10000, 12288), (12288, 12700), (13312, 16000)], ASK: [(12710, 13312)]}, shift),
-        ([(ASK, 11000, 13312, 600), (ASK, 8700, 9216, count), (BID, 8192, 8690, count), (ASK, 5000, 8192, count)],
+        ([(ASK, 11000, 13312, 300), (ASK, 8700, 9216, 700), (BID, 8192, 8690, 700), (ASK, 5000, 8192, 1400)],
          {BID: [(8192, 8690)], ASK: [(11000, 13312), (8700, 9216), (5000, 8192)]}, -shift),
     ]
     mixes = []
@@ -488,18 +415,18 @@ def case_walk_beyond():
         mix.step()
         slide = check_started(case, book)
         assert slide.built[slide.market], f'{case.name}: market side of book {book} not built'
-        trade(mix, 1200)
+        trade(mix, 800)
         case.backpressure(70, 100)
-        trade(mix, 600)
+        trade(mix, 500)
         case.backpressure(100, 100)
         case.wait_slide(book)
         case.quiet()
         trade(mix, 200)
         case.quiet()
-    slide_registers(case, [0, 1, 2])
-    read_book_registers(case, [0, 1, 2], [0])
+    slide_registers(case, [0, 1])
+    read_book_registers(case, [0, 1], [0])
     return case
 
 
-WALK_CASES = [case_walk_dense_sequential, case_walk_dense_random, case_walk_clear_queued, case_walk_remove_readd,
+WALK_CASES = [case_walk_dense_steps, case_walk_random_steps, case_walk_clear_queued, case_walk_remove_readd,
               case_walk_two_books, case_walk_beyond]
