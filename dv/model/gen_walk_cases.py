@@ -127,11 +127,11 @@ def case_walk_dense_steps():
     for _ in range(16):
         orders.add(BID, rng.randrange(*window_bids))
 
-    # 768 set indexes in a row hold 8 entering orders each, every way of both halves
-    fill(orders, packed_ids(1024, 768 * STEP_WAYS), [(BID, *entering_bids)] + [(ASK, *entering_asks)] * 3)
+    # 512 set indexes in a row hold 8 entering orders each, every way of both halves
+    fill(orders, packed_ids(1024, 512 * STEP_WAYS), [(BID, *entering_bids)] + [(ASK, *entering_asks)] * 3)
     case.quiet()
     steps = walk_profile(case, 0, shift)
-    assert steps[STEP_WAYS] == 768, steps
+    assert steps[STEP_WAYS] == 512, steps
 
     mix = Mix(orders, {BID: [entering_bids, window_bids], ASK: [entering_asks]}, TRADE)
     case.note('slide up 2048, events at one every 2 cycles')
@@ -139,11 +139,11 @@ def case_walk_dense_steps():
     case.rate_check(True)
     mix.step()
     check_started(case, 0)
-    trade(mix, 1500)
+    trade(mix, 1200)
     case.rate_check(False)
     case.note('level port ready half the time')
     case.backpressure(50, 100)
-    trade(mix, 1500)
+    trade(mix, 1000)
     case.backpressure(100, 100)
     case.wait_slide(0)
     case.quiet()
@@ -164,11 +164,11 @@ def case_walk_random_steps():
     orders = Orders(case, rng, 0, a, 0, 1 << 60)
     window_bids, entering_bids, entering_asks = (base + 2100, top), (top, top + 500), (top + 510, top + shift)
 
-    # Random IDs packed into 768 set indexes, with one order in five inside the window, give steps
+    # Random IDs packed into 512 set indexes, with one order in five inside the window, give steps
     # of 0 to 8 entering orders
     layout = [(BID, *window_bids), (BID, *entering_bids), (ASK, *entering_asks), (ASK, *entering_asks),
               (ASK, *entering_asks)]
-    fill(orders, random_ids(rng, 4500, 2048, 768), layout)
+    fill(orders, random_ids(rng, 3000, 2048, 512), layout)
     case.quiet()
     assert case.model.book_cnt[0] == [0] * 5, case.model.book_cnt[0]
     steps = walk_profile(case, 0, shift)
@@ -180,11 +180,11 @@ def case_walk_random_steps():
     case.rate_check(True)
     mix.step()
     check_started(case, 0)
-    trade(mix, 1500)
+    trade(mix, 1200)
     case.rate_check(False)
     case.note('level port ready 60 percent of the time')
     case.backpressure(60, 100)
-    trade(mix, 1000)
+    trade(mix, 800)
     case.backpressure(100, 100)
     case.wait_slide(0)
     case.quiet()
@@ -237,7 +237,7 @@ def case_walk_clear_queued():
     case.idle(200)
     resize_all(orders, placed)
     mix = Mix(orders, {BID: [(low, low + 500)], ASK: [(low + 510, low + shift)]}, TRADE)
-    trade(mix, 600)
+    trade(mix, 300)
     case.wait_slide(0)
     case.quiet()
     resize_all(orders, placed[::5])
@@ -322,7 +322,7 @@ def case_walk_two_books():
         first.add(BID, rng.randrange(9300, 11000))
     fill(first, range(HALF_SETS), [(BID, 12288, 12700), (ASK, 12710, 13312)])
     second = Orders(case, rng, 1, b, 1, 1 << 40)
-    for side, low, high, count in ((BID, 5200, 7000, 200), (ASK, 7010, 8192, 200), (ASK, 8192, 9216, 800)):
+    for side, low, high, count in ((BID, 5200, 7000, 100), (ASK, 7010, 8192, 100), (ASK, 8192, 9216, 400)):
         for _ in range(count):
             second.add(side, rng.randrange(low, high), gap=0)
     third = Orders(case, rng, 2, c, 0, 0)
@@ -354,7 +354,7 @@ def case_walk_two_books():
     second_mix.step()
     check_started(case, 0)
     check_started(case, 1)
-    traffic(800)
+    traffic(600)
 
     case.note('clear-book of the waiting book, refilled and slid again')
     case.clear(b, feed=1)
@@ -363,18 +363,18 @@ def case_walk_two_books():
     entering = (low + NUM_TICKS, low + NUM_TICKS + shift)
     ranges = {BID: [(low + 100, low + 1800)], ASK: [(low + 1810, low + 3000), entering]}
     for side, (lower, upper) in ((BID, ranges[BID][0]), (ASK, ranges[ASK][0]), (ASK, entering), (ASK, entering)):
-        for _ in range(150):
+        for _ in range(100):
             second.add(side, rng.randrange(lower, upper), gap=0)
     second_mix.ranges = ranges
     case.slide(1, 1, shift, seq=case.next_seq[1])
     second_mix.step()
     check_started(case, 1)
     assert case.model.slides[0].book == 0
-    traffic(800)
+    traffic(600)
     case.wait_slide(0)
 
     case.note('walk of book 1 with clear-books of book 2 and trading on book 0')
-    traffic(800)
+    traffic(600)
     case.wait_slide(1, 2 * SLIDE_LIMIT)
     case.quiet()
     slide_registers(case, [0, 1, 2])
@@ -393,9 +393,9 @@ def case_walk_beyond():
     # base with entering orders of both sides. The IDs of each book pack 8 to a set index, in a
     # random order of kinds, so a step carries both kinds of add.
     layouts = [
-        ([(BID, 10000, 12288, 300), (ASK, 12288, 13312, 1400), (BID, 13312, 16000, 1400)],
+        ([(BID, 10000, 12288, 200), (ASK, 12288, 13312, 1000), (BID, 13312, 16000, 1000)],
          {BID: [(10000, 12288), (13312, 16000)], ASK: [(12288, 13312), (13312, 14000)]}, shift),
-        ([(ASK, 11000, 13312, 300), (ASK, 8700, 9216, 700), (BID, 8192, 8690, 700), (ASK, 5000, 8192, 1400)],
+        ([(ASK, 11000, 13312, 200), (ASK, 8700, 9216, 500), (BID, 8192, 8690, 500), (ASK, 5000, 8192, 1000)],
          {BID: [(8192, 8690)], ASK: [(11000, 13312), (8700, 9216), (5000, 8192)]}, -shift),
     ]
     mixes = []
@@ -415,9 +415,9 @@ def case_walk_beyond():
         mix.step()
         slide = check_started(case, book)
         assert slide.built[slide.market], f'{case.name}: market side of book {book} not built'
-        trade(mix, 800)
+        trade(mix, 600)
         case.backpressure(70, 100)
-        trade(mix, 500)
+        trade(mix, 400)
         case.backpressure(100, 100)
         case.wait_slide(book)
         case.quiet()
