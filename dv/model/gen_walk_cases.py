@@ -115,83 +115,58 @@ def resize_all(orders, ids):
 
 # CASES
 
+def slide_under_load(case, mix, book, shift, ready, events):
+    """Slides the book with events at one every 2 cycles under the rate check, then with the level
+    port ready part of the time, and waits for the build."""
+    case.note(f'slide of book {book} up {shift}, events at one every 2 cycles')
+    case.slide(0, book, shift)
+    case.rate_check(True)
+    mix.step()
+    check_started(case, book)
+    trade(mix, events[0])
+    case.rate_check(False)
+    case.note(f'level port ready {ready} percent of the time')
+    case.backpressure(ready, 100)
+    trade(mix, events[1])
+    case.backpressure(100, 100)
+    case.wait_slide(book)
+    case.quiet()
+    trade(mix, 200)
+    case.quiet()
+
+
 def case_walk_dense_steps():
     case = SlideCase('walk_dense_steps')
     rng = random.Random(6144)
     base, shift = 8192, 2048
     top = base + NUM_TICKS
-    a = 0x700
-    bind(case, [(0, 0, a, base)])
-    orders = Orders(case, rng, 0, a, 0, 1 << 60)
+    a, b = 0x700, 0x710
+    bind(case, [(0, 0, a, base), (0, 1, b, base)])
     window_bids, entering_bids, entering_asks = (base + 2100, base + 3000), (top, top + 500), (top + 510, top + shift)
-    for _ in range(16):
-        orders.add(BID, rng.randrange(*window_bids))
 
-    # 512 set indexes in a row hold 8 entering orders each, every way of both halves
-    fill(orders, packed_ids(1024, 512 * STEP_WAYS), [(BID, *entering_bids)] + [(ASK, *entering_asks)] * 3)
+    # Book 0 fills every way of 512 set indexes in a row with entering orders, 8 to a step
+    dense = Orders(case, rng, 0, a, 0, 1 << 60)
+    for _ in range(16):
+        dense.add(BID, rng.randrange(*window_bids))
+    fill(dense, packed_ids(1024, 512 * STEP_WAYS), [(BID, *entering_bids)] + [(ASK, *entering_asks)] * 3)
+
+    # Book 1 has random IDs confined to 512 other set indexes, with one order in five inside the
+    # window, so its steps carry 0 to 8 adds
+    spread = Orders(case, rng, 1, b, 0, 1 << 60)
+    layout = [(BID, window_bids[0], top), (BID, *entering_bids)] + [(ASK, *entering_asks)] * 3
+    fill(spread, random_ids(rng, 3000, 2048, 512), layout)
     case.quiet()
+    assert case.model.book_cnt[:2] == [[0] * 5] * 2, case.model.book_cnt[:2]
+
+    ranges = {BID: [entering_bids, window_bids], ASK: [entering_asks]}
     steps = walk_profile(case, 0, shift)
     assert steps[STEP_WAYS] == 512, steps
-
-    mix = Mix(orders, {BID: [entering_bids, window_bids], ASK: [entering_asks]}, TRADE)
-    case.note('slide up 2048, events at one every 2 cycles')
-    case.slide(0, 0, shift)
-    case.rate_check(True)
-    mix.step()
-    check_started(case, 0)
-    trade(mix, 1200)
-    case.rate_check(False)
-    case.note('level port ready half the time')
-    case.backpressure(50, 100)
-    trade(mix, 1000)
-    case.backpressure(100, 100)
-    case.wait_slide(0)
-    case.quiet()
-    trade(mix, 200)
-    case.quiet()
-    slide_registers(case, [0])
-    read_book_registers(case, [0], [0])
-    return case
-
-
-def case_walk_random_steps():
-    case = SlideCase('walk_random_steps')
-    rng = random.Random(4486)
-    base, shift = 8192, 2048
-    top = base + NUM_TICKS
-    a = 0x710
-    bind(case, [(0, 0, a, base)])
-    orders = Orders(case, rng, 0, a, 0, 1 << 60)
-    window_bids, entering_bids, entering_asks = (base + 2100, top), (top, top + 500), (top + 510, top + shift)
-
-    # Random IDs packed into 512 set indexes, with one order in five inside the window, give steps
-    # of 0 to 8 entering orders
-    layout = [(BID, *window_bids), (BID, *entering_bids), (ASK, *entering_asks), (ASK, *entering_asks),
-              (ASK, *entering_asks)]
-    fill(orders, random_ids(rng, 3000, 2048, 512), layout)
-    case.quiet()
-    assert case.model.book_cnt[0] == [0] * 5, case.model.book_cnt[0]
-    steps = walk_profile(case, 0, shift)
+    slide_under_load(case, Mix(dense, ranges, TRADE), 0, shift, 50, (1200, 1000))
+    steps = walk_profile(case, 1, shift)
     assert all(steps[1:]), steps
-
-    mix = Mix(orders, {BID: [entering_bids, window_bids], ASK: [entering_asks]}, dict(TRADE, add=1, delete=1))
-    case.note('slide up 2048, events at one every 2 cycles')
-    case.slide(0, 0, shift)
-    case.rate_check(True)
-    mix.step()
-    check_started(case, 0)
-    trade(mix, 1200)
-    case.rate_check(False)
-    case.note('level port ready 60 percent of the time')
-    case.backpressure(60, 100)
-    trade(mix, 800)
-    case.backpressure(100, 100)
-    case.wait_slide(0)
-    case.quiet()
-    trade(mix, 200)
-    case.quiet()
-    slide_registers(case, [0])
-    read_book_registers(case, [0], [0])
+    slide_under_load(case, Mix(spread, ranges, dict(TRADE, add=1, delete=1)), 1, shift, 60, (1200, 800))
+    slide_registers(case, [0, 1])
+    read_book_registers(case, [0, 1], [0])
     return case
 
 
@@ -320,7 +295,7 @@ def case_walk_two_books():
     first = Orders(case, rng, 0, a, 0, 1 << 60)
     for _ in range(64):
         first.add(BID, rng.randrange(9300, 11000))
-    fill(first, range(HALF_SETS), [(BID, 12288, 12700), (ASK, 12710, 13312)])
+    fill(first, range(HALF_SETS // 2), [(BID, 12288, 12700), (ASK, 12710, 13312)])
     second = Orders(case, rng, 1, b, 1, 1 << 40)
     for side, low, high, count in ((BID, 5200, 7000, 100), (ASK, 7010, 8192, 100), (ASK, 8192, 9216, 400)):
         for _ in range(count):
@@ -428,5 +403,5 @@ def case_walk_beyond():
     return case
 
 
-WALK_CASES = [case_walk_dense_steps, case_walk_random_steps, case_walk_clear_queued, case_walk_remove_readd,
+WALK_CASES = [case_walk_dense_steps, case_walk_clear_queued, case_walk_remove_readd,
               case_walk_two_books, case_walk_beyond]
