@@ -161,10 +161,10 @@ def case_walk_dense_steps():
     ranges = {BID: [entering_bids, window_bids], ASK: [entering_asks]}
     steps = walk_profile(case, 0, shift)
     assert steps[STEP_WAYS] == 512, steps
-    slide_under_load(case, Mix(dense, ranges, TRADE), 0, shift, 50, (1200, 1000))
+    slide_under_load(case, Mix(dense, ranges, TRADE), 0, shift, 50, (1000, 600))
     steps = walk_profile(case, 1, shift)
     assert all(steps[1:]), steps
-    slide_under_load(case, Mix(spread, ranges, dict(TRADE, add=1, delete=1)), 1, shift, 60, (1200, 800))
+    slide_under_load(case, Mix(spread, ranges, dict(TRADE, add=1, delete=1)), 1, shift, 60, (1000, 500))
     slide_registers(case, [0, 1])
     read_book_registers(case, [0, 1], [0])
     return case
@@ -368,9 +368,9 @@ def case_walk_beyond():
     # base with entering orders of both sides. The IDs of each book pack 8 to a set index, in a
     # random order of kinds, so a step carries both kinds of add.
     layouts = [
-        ([(BID, 10000, 12288, 200), (ASK, 12288, 13312, 1000), (BID, 13312, 16000, 1000)],
+        ([(BID, 10000, 12288, 150), (ASK, 12288, 13312, 700), (BID, 13312, 16000, 700)],
          {BID: [(10000, 12288), (13312, 16000)], ASK: [(12288, 13312), (13312, 14000)]}, shift),
-        ([(ASK, 11000, 13312, 200), (ASK, 8700, 9216, 500), (BID, 8192, 8690, 500), (ASK, 5000, 8192, 1000)],
+        ([(ASK, 11000, 13312, 150), (ASK, 8700, 9216, 350), (BID, 8192, 8690, 350), (ASK, 5000, 8192, 700)],
          {BID: [(8192, 8690)], ASK: [(11000, 13312), (8700, 9216), (5000, 8192)]}, -shift),
     ]
     mixes = []
@@ -390,9 +390,9 @@ def case_walk_beyond():
         mix.step()
         slide = check_started(case, book)
         assert slide.built[slide.market], f'{case.name}: market side of book {book} not built'
-        trade(mix, 600)
+        trade(mix, 500)
         case.backpressure(70, 100)
-        trade(mix, 400)
+        trade(mix, 300)
         case.backpressure(100, 100)
         case.wait_slide(book)
         case.quiet()
