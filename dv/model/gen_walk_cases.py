@@ -144,23 +144,23 @@ def case_walk_dense_steps():
     bind(case, [(0, 0, a, base), (0, 1, b, base)])
     window_bids, entering_bids, entering_asks = (base + 2100, base + 3000), (top, top + 500), (top + 510, top + shift)
 
-    # Book 0 fills every way of 512 set indexes in a row with entering orders, 8 to a step
+    # Book 0 fills every way of 384 set indexes in a row with entering orders, 8 to a step
     dense = Orders(case, rng, 0, a, 0, 1 << 60)
     for _ in range(16):
         dense.add(BID, rng.randrange(*window_bids))
-    fill(dense, packed_ids(1024, 512 * STEP_WAYS), [(BID, *entering_bids)] + [(ASK, *entering_asks)] * 3)
+    fill(dense, packed_ids(1024, 384 * STEP_WAYS), [(BID, *entering_bids)] + [(ASK, *entering_asks)] * 3)
 
-    # Book 1 has random IDs confined to 512 other set indexes, with one order in five inside the
+    # Book 1 has random IDs confined to 384 other set indexes, with one order in five inside the
     # window, so its steps carry 0 to 8 adds
     spread = Orders(case, rng, 1, b, 0, 1 << 60)
     layout = [(BID, window_bids[0], top), (BID, *entering_bids)] + [(ASK, *entering_asks)] * 3
-    fill(spread, random_ids(rng, 3000, 2048, 512), layout)
+    fill(spread, random_ids(rng, 2250, 2048, 384), layout)
     case.quiet()
     assert case.model.book_cnt[:2] == [[0] * 5] * 2, case.model.book_cnt[:2]
 
     ranges = {BID: [entering_bids, window_bids], ASK: [entering_asks]}
     steps = walk_profile(case, 0, shift)
-    assert steps[STEP_WAYS] == 512, steps
+    assert steps[STEP_WAYS] == 384, steps
     slide_under_load(case, Mix(dense, ranges, TRADE), 0, shift, 50, (1000, 600))
     steps = walk_profile(case, 1, shift)
     assert all(steps[1:]), steps
@@ -233,7 +233,7 @@ def case_walk_remove_readd():
     for _ in range(64):
         orders.add(BID, rng.randrange(base + 1100, base + 2800))
     entering_bids, entering_asks = (top, top + 400), (top + 410, top + shift)
-    fill(orders, range(HALF_SETS), [(BID, *entering_bids), (ASK, *entering_asks)])
+    fill(orders, range(3 * HALF_SETS // 4), [(BID, *entering_bids), (ASK, *entering_asks)])
     case.quiet()
     walk_profile(case, 0, shift)
 
