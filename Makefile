@@ -55,7 +55,7 @@ elab-full:
 	$(YOSYS) -q -l $(BUILD)/elab/full.log -p "script syn/elab.ys"
 
 # TESTS
-UNITS := ingress_cfg order_table ladder best sched delta
+UNITS := ingress_cfg order_table ladder best sched delta ot_addq
 
 test: unit tb-test
 
@@ -83,6 +83,9 @@ unit-sched:
 
 unit-delta:
 	@$(call UNIT_RUN,delta,dv/unit/delta/run.sh $(abspath $(BUILD))/unit/delta)
+
+unit-ot_addq:
+	@$(call UNIT_RUN,ot_addq,dv/unit/ot_addq/run.sh $(BUILD)/unit/ot_addq)
 
 include dv/tb/tb.mk
 include dv/xcheck/xcheck.mk

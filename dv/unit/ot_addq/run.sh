@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Unit test of qlb_ot_addq, full and small builds, from random initial state.
+set -euo pipefail
+cd "$(dirname "$0")/../../.."
+OUT=${1:-build/ot_addq}
+RTL="rtl/pkg/qlb_pkg.sv rtl/units/qlb_ot_pkg.sv rtl/units/qlb_ot_addq.sv"
+TB=dv/unit/ot_addq/tb_ot_addq.sv
+
+# The reduced size has the same NUM_BOOKS as the small one, so every port type
+# is the same and it is not built.
+rc=0
+# UNIT_SIZES picks the builds, for example small alone
+for build in ${UNIT_SIZES:-full small}; do
+  def=""
+  [ "$build" = small ] && def="-DQLB_SMALL"
+  dir=$OUT/tb_$build
+  mkdir -p "$dir"
+  verilator --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 2 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style $def \
+    -Mdir "$dir" --top-module tb_ot_addq -o tb $RTL $TB >"$dir/build.log" 2>&1 \
+    || { echo "build failed ($build), see $dir/build.log"; tail -20 "$dir/build.log"; exit 1; }
+  echo "== $build"
+  code=0
+  "$dir/tb" +seed=1 +verilator+seed+1 +verilator+rand+reset+2 >"$dir/run.log" 2>&1 || code=$?
+  cat "$dir/run.log"
+  if [ $code -ne 0 ]; then
+    echo "$build: exit code $code"
+    rc=1
+  fi
+  grep -q ' 0 failed' "$dir/run.log" || rc=1
+done
+exit $rc
