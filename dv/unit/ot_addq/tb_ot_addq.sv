@@ -159,7 +159,7 @@ module tb_ot_addq;
       if (rb_add !== '0) fail($sformatf("o_rb_add after reset not zero: %s", add_text(rb_add)));
     end else if (rb_add.valid !== valid_m) begin
       what = $sformatf("o_rb_add.valid expected %0d, seen %0d, ", valid_m, rb_add.valid);
-      if (due_m) fail({what, "for ", item_text(out_m)});
+      if (due_m) fail({what, "for ", item_text(out_m), ", seen ", add_text(rb_add)});
       else fail({what, "with no entry popped: ", add_text(rb_add)});
     end else if (valid_m && (rb_add.book !== out_m.entry.book || rb_add.side !== out_m.entry.side
                              || rb_add.beyond !== out_m.entry.beyond
