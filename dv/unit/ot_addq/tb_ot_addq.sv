@@ -229,14 +229,21 @@ module tb_ot_addq;
   endfunction
 
   // Inputs change at the falling edge and are sampled with the outputs just
-  // before the rising edge.
+  // before the rising edge. The checker is its own process, because a timed
+  // task is copied by Verilator into every place that calls it.
+  initial begin
+    forever begin
+      #0.5;
+      check_outputs();
+      note_cycle();
+      @(posedge clk);
+      model_edge();
+      cycle++;
+      @(negedge clk);
+    end
+  end
+
   task automatic tick();
-    #0.5;
-    check_outputs();
-    note_cycle();
-    @(posedge clk);
-    model_edge();
-    cycle++;
     @(negedge clk);
   endtask
 
