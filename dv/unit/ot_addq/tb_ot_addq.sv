@@ -268,6 +268,11 @@ module tb_ot_addq;
   endfunction
 
   // ENTRIES
+  // An epoch one bit away from a match finds a compare that misses a bit
+  function automatic epoch_t one_bit();
+    return epoch_t'(1) << $urandom_range(EPOCH_W - 1);
+  endfunction
+
   function automatic ot_rb_entry_t random_entry();
     ot_rb_entry_t e;
     int           pick;
@@ -278,7 +283,8 @@ module tb_ot_addq;
     e.qty    = $urandom;
     pick     = $urandom_range(99);
     if (pick < 75) e.epoch = epoch[e.book];
-    else if (pick < 90) e.epoch = other_epoch(e.book);
+    else if (pick < 85) e.epoch = other_epoch(e.book);
+    else if (pick < 95) e.epoch = epoch[e.book] ^ one_bit();
     else e.epoch = epoch_t'($urandom);
     return e;
   endfunction
@@ -397,7 +403,7 @@ module tb_ot_addq;
     epoch_t miss;
     drain();
     hit  = epoch_t'($urandom);
-    miss = hit + epoch_t'($urandom_range(1, 100));
+    miss = hit ^ one_bit();
 
     for (int step = 0; step < 4; step++) begin
       move_epochs(50, 50);
