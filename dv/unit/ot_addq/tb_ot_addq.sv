@@ -96,6 +96,7 @@ module tb_ot_addq;
 
   // CHECKS
   int passed = 0;
+  int failed = 0;
   int n_kept = 0;
   int n_dropped = 0;
   int n_late = 0;  // pop-cycle and head-cycle compares disagree
@@ -134,8 +135,9 @@ module tb_ot_addq;
   endfunction
 
   function automatic void fail(string what);
+    failed++;
     $display("FAIL %s cycle %0d: %s", SIZE, cycle, what);
-    $display("%s: %0d passed, 1 failed", SIZE, passed);
+    $display("%s: %0d passed, %0d failed", SIZE, passed, failed);
     $fatal(1, "qlb_ot_addq unit test failed");
   endfunction
 
@@ -523,7 +525,7 @@ module tb_ot_addq;
         SIZE, n_empty_push, n_drained, n_reset_busy, n_direct);
     $display("%s: head-cycle epoch differs from the pop cycle %0d times, from the output cycle %0d",
              SIZE, n_late, n_after);
-    $display("%s: %0d passed, 0 failed", SIZE, passed);
+    $display("%s: %0d passed, %0d failed", SIZE, passed, failed);
     $finish;
   end
 
