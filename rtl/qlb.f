@@ -26,6 +26,8 @@ units/qlb_mid_log.sv
 units/qlb_sched_pkg.sv
 units/qlb_sched_cmd.sv
 units/qlb_sched_strike.sv
+units/qlb_sched_owner.sv
+units/qlb_sched_union.sv
 units/qlb_sched_cand.sv
 units/qlb_sched_pick.sv
 units/qlb_sched_scan.sv

@@ -13,10 +13,8 @@ SYN_UNITS  := qlb_ingress qlb_order_table qlb_ladder qlb_best qlb_mid_log qlb_sc
 RESULTS = $(SYN_HOME)/results/asap7/$(1)/base
 REPORTS = $(SYN_HOME)/reports/asap7/$(1)/base
 LOGS    = $(SYN_HOME)/logs/asap7/$(1)/base
-# The scheduler is mapped with the flow's area script. With the speed script ABC
-# ran over 30 minutes on its candidate module (256 blocks of union compares)
-# without finishing, and the area script maps that module in about 25 minutes.
-ABC_AREA_UNITS := qlb_sched
+# Units listed here are mapped with the flow's area script instead of its speed script
+ABC_AREA_UNITS :=
 # The flow's Yosys rule makes the netlist and its SDC as two targets, so under
 # -j it would run twice at once. Each flow call therefore runs serially.
 FLOW    = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) \

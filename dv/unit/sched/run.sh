@@ -6,7 +6,8 @@ cd "$(dirname "$0")/../../.."
 OUT=${1:-build/sched}
 RTL="rtl/pkg/qlb_pkg.sv rtl/common/qlb_fifo.sv rtl/common/qlb_ram_1r1w.sv
   rtl/units/qlb_sched_pkg.sv rtl/units/qlb_sched_cmd.sv rtl/units/qlb_sched_strike.sv
-  rtl/units/qlb_sched_cand.sv rtl/units/qlb_sched_pick.sv rtl/units/qlb_sched_scan.sv
+  rtl/units/qlb_sched_owner.sv rtl/units/qlb_sched_union.sv rtl/units/qlb_sched_cand.sv
+  rtl/units/qlb_sched_pick.sv rtl/units/qlb_sched_scan.sv
   rtl/units/qlb_sched_disp.sv rtl/units/qlb_sched.sv"
 TB=dv/unit/sched/tb_sched.sv
 rc=0
