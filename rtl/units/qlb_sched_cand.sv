@@ -29,9 +29,9 @@ module qlb_sched_cand
     output logic      [NUM_BLOCKS-1:0] o_cand
 );
 
-  // Every group has the same parameters, so hierarchical synthesis maps each
-  // part once. Groups of 16 blocks stay above the flow's size at which a module
-  // is kept, and small enough for the speed script of ABC.
+  // Groups of 16 blocks keep every owner and union module above the flow's
+  // minimum size for a kept module, so ABC maps the blocks a group at a time
+  // instead of all of them in one run.
   localparam int GROUP_BLOCKS = (NUM_BLOCKS < 16) ? NUM_BLOCKS : 16;
   localparam int NUM_GROUPS = NUM_BLOCKS / GROUP_BLOCKS;
 
