@@ -40,6 +40,7 @@ module qlb_ot_addq
   logic pop;
   logic head_valid_r;
   ot_rb_entry_t head_r;
+  ot_rb_entry_t head_nxt;
 
   // PUSH
   always_comb begin
@@ -101,8 +102,21 @@ module qlb_ot_addq
     end
   end
 
+  // HEAD READ
+  // The head is an AND-OR over a decoded read pointer, which maps to fewer
+  // cells than the 64-way mux tree of an indexed read.
+  always_comb begin
+    head_nxt = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int w = 0; w < WORDS; w++) begin
+        head_nxt = head_nxt |
+            (bank_r[b][w] & {$bits(ot_rb_entry_t) {rd_ptr_r == {word_t'(w), bank_t'(b)}}});
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    head_r <= bank_r[rd_ptr_r[BANK_W-1:0]][rd_ptr_r[ADD_QUEUE_W-1:BANK_W]];
+    head_r <= head_nxt;
   end
 
   // An add whose book has been cleared, removed or added since its walk step
