@@ -103,8 +103,8 @@ module qlb_ot_addq
   end
 
   // HEAD READ
-  // The head is an AND-OR over a decoded read pointer, which maps to fewer
-  // cells than the 64-way mux tree of an indexed read.
+  // Read the head as an AND-OR over the decoded read pointer, because it maps
+  // to fewer cells than the mux tree of an indexed read.
   always_comb begin
     head_nxt = '0;
     for (int b = 0; b < BANKS; b++) begin
