@@ -61,13 +61,28 @@ module qlb_fv_sched_bound
   assign check_strike = sim_strike;
 `endif
 
+  // STRIKE STATE
+  // Each strike's valid bit and rail are copied into unpacked arrays and the
+  // checked strike is read from those. Verilator builds a variable select
+  // straight on the packed ports as one expression over the whole strike
+  // state, which takes the C++ compiler longer than the rest of the build.
+  logic  strike_valid[NUM_STRIKES];
+  rail_e strike_rail [NUM_STRIKES];
+
+  for (genvar s = 0; s < NUM_STRIKES; s++) begin : g_strike
+    assign strike_valid[s] = i_strike_valid[s];
+    assign strike_rail[s]  = i_rail[s];
+  end
+
   block_t check_block;
   book_t  check_book;
+  rail_e  check_rail;
   logic   owned;
 
   assign check_block = check_strike[STRIKE_W-1:BSTRIKE_W];
   assign check_book  = i_owner[check_block];
-  assign owned       = i_owner_valid[check_block] && i_strike_valid[check_strike];
+  assign check_rail  = strike_rail[check_strike];
+  assign owned       = i_owner_valid[check_block] && strike_valid[check_strike];
 
   // SHADOW WINDOWS
   strike_win_t [1:0] win_r;
@@ -91,9 +106,9 @@ module qlb_fv_sched_bound
   assign win = win_r[i_bank[check_book]];
   assign ln_s = i_ln_s[check_book];
   assign in_window = (ln_s >= win.lo) && (ln_s <= win.hi);
-  assign dirty = owned && (in_window || (i_rail[check_strike] == RAIL_NONE)
-      || ((i_rail[check_strike] == RAIL_LOW) && (ln_s > win.hi))
-      || ((i_rail[check_strike] == RAIL_HIGH) && (ln_s < win.lo)));
+  assign dirty = owned && (in_window || (check_rail == RAIL_NONE)
+      || ((check_rail == RAIL_LOW) && (ln_s > win.hi))
+      || ((check_rail == RAIL_HIGH) && (ln_s < win.lo)));
 
   // OBLIGATION
   // A refresh starts the cycle after the restart, when the new ln S and bank
