@@ -62,10 +62,17 @@ module qlb_fv_sched_bound
 `endif
 
   // STRIKE STATE
-  // Each strike's valid bit and rail are copied into unpacked arrays and the
-  // checked strike is read from those. Verilator builds a variable select
-  // straight on the packed ports as one expression over the whole strike
-  // state, which takes the C++ compiler longer than the rest of the build.
+  // Simulation reads the checked strike from unpacked copies of the ports.
+  // Verilator builds a variable select straight on a packed port as one
+  // expression over the whole strike state, which took the C++ compiler
+  // longer than the rest of the testbench build.
+  logic  check_valid;
+  rail_e check_rail;
+
+`ifdef FORMAL
+  assign check_valid = i_strike_valid[check_strike];
+  assign check_rail  = i_rail[check_strike];
+`else
   logic  strike_valid[NUM_STRIKES];
   rail_e strike_rail [NUM_STRIKES];
 
@@ -74,15 +81,17 @@ module qlb_fv_sched_bound
     assign strike_rail[s]  = i_rail[s];
   end
 
+  assign check_valid = strike_valid[check_strike];
+  assign check_rail  = strike_rail[check_strike];
+`endif
+
   block_t check_block;
   book_t  check_book;
-  rail_e  check_rail;
   logic   owned;
 
   assign check_block = check_strike[STRIKE_W-1:BSTRIKE_W];
   assign check_book  = i_owner[check_block];
-  assign check_rail  = strike_rail[check_strike];
-  assign owned       = i_owner_valid[check_block] && strike_valid[check_strike];
+  assign owned       = i_owner_valid[check_block] && check_valid;
 
   // SHADOW WINDOWS
   strike_win_t [1:0] win_r;
