@@ -63,7 +63,7 @@ module qlb_fv_sched_bound
 
   // STRIKE STATE
   // Simulation reads the checked strike from unpacked copies of the ports.
-  // Verilator builds a variable select straight on a packed port as one
+  // A variable select straight on a packed port is built by Verilator as one
   // expression over the whole strike state, which took the C++ compiler
   // longer than the rest of the testbench build.
   logic  check_valid;
