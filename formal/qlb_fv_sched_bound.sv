@@ -65,7 +65,7 @@ module qlb_fv_sched_bound
   // Simulation reads the checked strike from unpacked copies of the ports.
   // A variable select straight on a packed port is built by Verilator as one
   // expression over the whole strike state, which took the C++ compiler
-  // longer than the rest of the testbench build.
+  // longer than the strike state itself.
   logic  check_valid;
   rail_e check_rail;
 
