@@ -1,4 +1,4 @@
-// Four-state testbench: runs a case's stimulus from unknown state and checks for unknown outputs.
+// Four-state testbench: runs a case's stimulus from unknown state and records every output beat.
 `timescale 1ns / 1ps
 
 module qlb_xcheck_tb;
@@ -83,6 +83,13 @@ module qlb_xcheck_tb;
   int                     line_number;
   string                  case_name;
 
+  // BEAT FILE
+  int                     beat_fd;
+  int                     compare_fd;  // reference beat file, 0 for none
+  int                     beat_lines;
+  int                     resets;
+  bit                     finished;
+
   // DESIGN
   qlb_top u_dut (
       .i_clk         (clk),
@@ -124,6 +131,29 @@ module qlb_xcheck_tb;
   task automatic fail(input string message);
     errors++;
     if (errors <= MAX_PRINTED) $display("FAIL cycle %0d: %s", cycle, message);
+  endtask
+
+  // BEAT RECORDS
+  // A run given a reference beat file stops at its first line that differs, so a
+  // netlist with a planted fault need not run to the end.
+  task automatic record(input string text);
+    string expected;
+    if (finished) return;
+    beat_lines++;
+    if (beat_fd != 0) $fdisplay(beat_fd, "%s", text);
+    if (compare_fd == 0) return;
+    expected = "";
+    if ($fgets(expected, compare_fd) == 0) expected = "nothing";
+    else if (expected[expected.len()-1] == "\n") expected = expected.substr(0, expected.len() - 2);
+    if (expected != text) begin
+      fail($sformatf(
+           "beat line %0d differs from the reference, reference %s, seen %s",
+           beat_lines,
+           expected,
+           text
+           ));
+      finish();
+    end
   endtask
 
   // CLOCK
@@ -193,6 +223,26 @@ module qlb_xcheck_tb;
 
     if (lvl_tvalid === 1'b1 && lvl_tready) lvl_beats++;
     if (dlt_tvalid === 1'b1 && dlt_tready) dlt_beats++;
+
+    // Handshakes complete on the next rising edge, which is the edge recorded. Edges
+    // with reset asserted carry no beat.
+    if (rst_n === 1'b1) begin
+      if (ev_tvalid === 1'b1 && ev_tready === 1'b1) begin
+        record($sformatf("ev %0d %0d %0d", cycle + 1, ev_tid, ev_tuser[63:0]));
+      end
+      if (lvl_tvalid !== 1'b0 && lvl_tready === 1'b1) begin
+        record($sformatf("lvl %0d %h %h %b", cycle + 1, lvl_tuser, lvl_tdata, lvl_tvalid));
+      end
+      if (dlt_tvalid !== 1'b0 && dlt_tready === 1'b1) begin
+        record($sformatf("dlt %0d %h %h %b", cycle + 1, dlt_tuser, dlt_tdata, dlt_tvalid));
+      end
+      if (rvalid !== 1'b0 && rready === 1'b1) begin
+        record($sformatf("rd %0d %h %h %h %b", cycle + 1, araddr, rdata, rresp, rvalid));
+      end
+      if (bvalid !== 1'b0 && bready === 1'b1) begin
+        record($sformatf("wr %0d %h %h %b", cycle + 1, awaddr, bresp, bvalid));
+      end
+    end
   end
 
   // PROGRESS
@@ -361,8 +411,9 @@ module qlb_xcheck_tb;
   endtask
 
   // STIMULUS LINES
-  // Only the lines that drive the block are run. Expected values are left to
-  // the Verilator testbench, and a line kind this one cannot run fails.
+  // Only the lines that drive the block are run, and a line kind this one cannot
+  // run fails. The beat file is judged against the case's expected files after
+  // the run.
   task automatic run_line(input string text);
     int          gap;
     int          feed;
@@ -419,6 +470,8 @@ module qlb_xcheck_tb;
       "Z": begin
         if ($sscanf(text, "Z %d", first) != 1) fail($sformatf("cannot read line %0d", line_number));
         else begin
+          resets++;
+          record($sformatf("reset %0d", cycle + 1));
           reset_for(first);
           wait_ev_tready();
         end
@@ -462,6 +515,11 @@ module qlb_xcheck_tb;
     lvl_percent = 100;
     dlt_percent = 100;
     line_number = 0;
+    beat_fd     = 0;
+    compare_fd  = 0;
+    beat_lines  = 0;
+    resets      = 0;
+    finished    = 1'b0;
     for (int i = 0; i < NUM_CONTROL; i++) first_x[i] = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("case=%s", case_name)) case_name = "unnamed";
@@ -473,6 +531,20 @@ module qlb_xcheck_tb;
     if (fd == 0) begin
       fail($sformatf("cannot open %s", path));
       finish();
+    end
+    if ($value$plusargs("beats=%s", path)) begin
+      beat_fd = $fopen(path, "w");
+      if (beat_fd == 0) begin
+        fail($sformatf("cannot write %s", path));
+        finish();
+      end
+    end
+    if ($value$plusargs("reference=%s", path)) begin
+      compare_fd = $fopen(path, "r");
+      if (compare_fd == 0) begin
+        fail($sformatf("cannot open %s", path));
+        finish();
+      end
     end
 
     reset_for(RESET_CYCLES);
@@ -493,6 +565,8 @@ module qlb_xcheck_tb;
   // END OF RUN
   // A run that moved no beat or answered no read shows nothing, so it fails.
   task automatic finish();
+    if (finished) return;
+    finished = 1'b1;
     if (events == 0) fail("no event was sent");
     if (lvl_beats == 0) fail("no level beat left the block");
     if (reads == 0) fail("no register was read");
@@ -503,6 +577,11 @@ module qlb_xcheck_tb;
     $display("figure cycles=%0d events=%0d level_beats=%0d delta_beats=%0d reads=%0d writes=%0d", cycle,
              events, lvl_beats, dlt_beats, reads, writes);
     $display("figure x_cycles=%0d", x_cycles);
+    $display("figure beat_lines=%0d resets=%0d", beat_lines, resets);
+    if (beat_fd != 0) begin
+      $fdisplay(beat_fd, "end %0d", cycle);
+      $fclose(beat_fd);
+    end
     if (errors == 0) $display("RESULT PASS %s", case_name);
     else $display("RESULT FAIL %s errors=%0d", case_name, errors);
     $finish;
