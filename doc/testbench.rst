@@ -702,9 +702,14 @@ make gl-synth         the stock flow's synthesis of ``qlb_top`` with
                       ``syn/config.mk`` at the reduced size, into
                       ``build/reduced/synth``
 make gl-test          the same testbench and cases on the netlist, in Verilator
-make xcheck-rtl       the four-state check in Icarus on the RTL as Yosys
-                      elaborates it
-make xcheck-gl        the four-state check in Icarus on the netlist
+make xcheck-rtl       the four-state run in Icarus on the RTL as Yosys
+                      elaborates it, with its beats judged against the case's
+                      expected files
+make xcheck-gl        the four-state run on the netlist, with its beats compared
+                      with those of ``make xcheck-rtl`` and judged against the
+                      expected files
+make xcheck-fault     ``make xcheck-gl`` on a copy of the netlist with one gate
+                      changed, which must fail
 ====================  ==========================================================
 
 The netlist is the one from ``make gl-synth`` unless ``GL_NETLIST`` names
@@ -720,10 +725,9 @@ reset it checks on every falling edge that the control outputs are known
 (``o_ev_tready``, ``o_lvl_tvalid``, ``o_dlt_tvalid``, every AXI4-Lite ready
 and valid, and ``o_irq``), and that the payload of a valid beat, read data and
 write responses are known. It also checks that the control outputs are known
-after the first edge with reset asserted. It compares no value, because the
-Verilator runs do that. A run that sends no event, receives no level beat or
-reads no register fails, and so does one in which the register-file model
-prints an assertion message.
+after the first edge with reset asserted. A run that sends no event, receives
+no level beat or reads no register fails, and so does one in which the
+register-file model prints an assertion message.
 
 Icarus 13 does not parse the RTL, even with ``-g2012``. It stops on assignment
 patterns with member names, packed-array parameters and part-selects of a
@@ -735,27 +739,141 @@ unknown condition gives X where an RTL simulator would take the ``else``
 branch. The RTL run is therefore closer to the netlist than to an RTL
 simulation, and it has no assertions, because ``-DSYNTHESIS`` leaves them out.
 
-Measured on seed 1 at the reduced size, on a loaded machine:
+Beat files
+~~~~~~~~~~
 
-==================  ========================================  ======  ======  ===========  ======  =====
-Target              Design                                    Result  Cycles  Level beats  Deltas  Reads
-==================  ========================================  ======  ======  ===========  ======  =====
-make reduced-test   RTL                                       pass    10,723  216          136     52
-make xcheck-rtl     RTL as Yosys elaborates it                pass    10,726  216          108     52
-make xcheck-gl      ``make gl-synth`` netlist, 358,355 cells  pass    10,726  216          108     52
-==================  ========================================  ======  ======  ===========  ======  =====
+Every handshake on an edge without reset is written to the beat file named by
+``+beats=FILE``, one line each, with the number of the rising edge that
+completed it:
 
-In both four-state runs every control output was known from the first edge
-with reset asserted and stayed known to the end. The two testbenches draw
-their ready patterns differently, so their cycle and delta counts differ. The
-``make gl-synth`` netlist holds 40 register-file macros and 52,210 flops.
-It was synthesized before the RAM wrapper took the reduced build's 256-bit
-threshold, so its RAMs of at most 4,096 bits stay in flops. ``make xcheck-gl``
-took 24 minutes of wall clock on it.
+=========  ========================================================
+Line       Fields after the edge
+=========  ========================================================
+``ev``     feed and sequence of an accepted event beat
+``lvl``    TUSER and TDATA in hex, then tvalid
+``dlt``    TUSER and TDATA in hex, then tvalid
+``rd``     araddr, rdata and rresp in hex, then rvalid
+``wr``     awaddr and bresp in hex, then bvalid
+``reset``  none, the edge on which a Z line asserts reset
+``end``    none, the last edge of the run
+=========  ========================================================
 
-``make gl-test`` has no result yet. Verilator was still elaborating that
-netlist when it was stopped after 50 minutes at 3.6 GB, and a build from the
-same netlist flattened onto the Liberty functions of its cells ran out of
-memory at 6.9 GB on the shared machine. A netlist whose small RAMs also map
-to macros, such as the layout's, has far fewer cells and is the one to try
-next (``make gl-test GL_NETLIST=...``).
+The hex fields keep every bit, so an unknown bit is written as ``x`` and never
+reads as a value. Both runs draw the consumers' ready and the idle payloads
+from the same seed in the same order, so a netlist that computes what the RTL
+computes writes the same file line for line. The files are named by case and
+seed (``build/reduced/xcheck/rtl_reduced_basic_seed1.beats``), and the RTL run
+is repeated only when its design, the testbench or the case changes.
+
+``dv/xcheck/check_beats.py same`` compares two beat files. It fails at the
+first line that differs and prints both lines, and it fails on a missing or
+empty file, on a file without its ``end`` line and on files of different
+length. ``check_beats.py model`` judges one beat file against the case's
+stimulus and expected files by the rules of the top-level testbench:
+
+* Level beats are compared in every bit, reserved bits included, in the order
+  of the level file and section by section. The beats received before a reset
+  must be a prefix of their section, and in the last section every beat must
+  arrive.
+* Every delta must match its V line and come in the lane of its strike's
+  parity. Its stamp must rise per strike, and its call must change unless an M
+  line names it. The deltas of an exact stamp must be exactly its M lines. N
+  and C lines apply throughout, and the M completeness rule and the F lines in
+  the last section.
+* L lines are judged from the ``ev`` and ``dlt`` edges.
+* The bresp of every W line must equal its resp, every R line must return
+  ``rdata & mask`` equal to its data with rresp OKAY, and the value of a G line
+  must not exceed its maximum. The host runs one transaction at a time, so the
+  n-th host line is paired with the n-th response.
+* The accepted event beats must be those of the E lines, in order.
+
+The slide rules are not applied. SLIDE, END, H and WAIT lines, the T and U
+lines and S lines that start the tready check need state that this testbench
+does not keep, and ``reduced_basic`` has none of them. The script fails on a
+case that has any, and a snapshot or completion record fails as it does in the
+top-level testbench when no slide is in progress. As there, the bits of a
+delta beat that no lane field covers are not compared with the model, but the
+comparison of the two runs covers them.
+
+``make xcheck-gl`` runs the four-state check, the comparison with the RTL run
+and the model check on the netlist run, prints all three and fails if any of
+them failed.
+
+Planted gate fault
+~~~~~~~~~~~~~~~~~~
+
+``make xcheck-fault`` shows that the comparison can fail. It copies the
+netlist with one ``AND2x2_ASAP7_75t_R`` cell replaced by an
+``OR2x2_ASAP7_75t_R``, as a deliberate test bug, and runs ``make xcheck-gl``
+on the copy with the RTL run's beat file as reference (``+reference=FILE``),
+so the run stops at its first beat that differs. The target passes only when
+``make xcheck-gl`` fails with a differing beat. The cell is named by
+``XC_FAULT_MODULE`` and ``XC_FAULT_CELL``, and synthesis names its cells
+afresh, so a new netlist needs the cell chosen again.
+
+The cell was chosen by tracing the input of the level FIFO in ``qlb_best``
+back from TUSER[64], bit 0 of the best bid. Cell ``_06166_`` ANDs that bit of
+the event or command beat with the select of those beats, so with an OR every
+event and command beat carries an odd best bid. The first level beat of
+``reduced_basic`` is a command beat with best bid 1100, so the case exercises
+the gate from its first level beat.
+
+On the ``make gl-synth`` netlist below, ``make xcheck-fault`` passed. The
+run stopped in cycle 85 at beat line 23, the first level beat, which differs
+in bit 64 of TUSER (TUSER is written first, best bid in bits 95:64)::
+
+    rtl_reduced_basic_seed1.beats:   lvl 86 0100000000000000044c0000000000000001 0000000000000000000000000000000000000130000000000000000000000000 1
+    fault_reduced_basic_seed1.beats: lvl 86 0100000000000000044d0000000000000001 0000000000000000000000000000000000000130000000000000000000000000 1
+
+The model check of the same run failed on that beat too, with best bid 1101
+where the level file has 1100.
+
+Results
+~~~~~~~
+
+We measured on seed 1 at the reduced size, on a machine shared with other
+runs. The netlist of ``make gl-synth`` has 298,815 cells, among them 50
+register-file macros (``fakeregfile_128x64``) and 40,704 flops, and took 22
+minutes of wall clock with a peak of 0.78 GB.
+
+==================  ==========================  =============  =============  =====  ===========
+Target              Design                      Four-state     Same as RTL    Model  Wall clock
+==================  ==========================  =============  =============  =====  ===========
+make xcheck-rtl     RTL as Yosys elaborates it  pass           reference      pass   3 min 18 s
+make xcheck-gl      ``make gl-synth`` netlist   pass           pass           pass   24 min 25 s
+make xcheck-fault   the same with ``_06166_``   no X, stopped  fail, line 23  fail   1 min 31 s
+                    as OR2                      in cycle 85
+==================  ==========================  =============  =============  =====  ===========
+
+The RTL time includes the Yosys elaboration and the compile, and the netlist
+time the compile. The two full runs wrote the same 802 lines:
+
+===========================  =======
+Beats of each kind           Count
+===========================  =======
+cycles                       10,726
+event beats                  224
+level beats                  216
+delta beats (deltas)         107 (138)
+register reads               52
+write responses              201
+resets during the case       1
+===========================  =======
+
+The model check found every level beat, delta and host response as expected in
+both runs, and the largest delta error over the 138 deltas was 3.052e-05. In
+both four-state runs every control output was known from the first edge with
+reset asserted and stayed known to the end. The testbench's own figure line
+gives 108 delta beats, because its counter also takes a handshake on an edge
+with reset asserted, which the beat file leaves out.
+
+``make reduced-test`` was not run on this tree. Its earlier run gave 10,723
+cycles, 216 level beats, 136 deltas and 52 reads, with the ready pattern of the
+Verilator testbench, which differs from this one.
+
+``make gl-test`` was not run on this netlist. On an earlier netlist of 358,355
+cells, whose RAMs of at most 4,096 bits were flops, Verilator was still
+elaborating when it was stopped after 50 minutes at 3.6 GB, and a build from
+that netlist flattened onto the Liberty functions of its cells ran out of
+memory at 6.9 GB on the shared machine. ``make xcheck-gl`` is therefore the
+netlist's top-level test against the model.
