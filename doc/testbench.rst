@@ -812,7 +812,7 @@ so the run stops at its first beat that differs. The target passes only when
 afresh, so a new netlist needs the cell chosen again.
 
 The cell was chosen by tracing the input of the level FIFO in ``qlb_best``
-back from TUSER[64], bit 0 of the best bid. Cell ``_06166_`` ANDs that bit of
+back from TUSER[64], bit 0 of the best bid. Cell ``_06127_`` ANDs that bit of
 the event or command beat with the select of those beats, so with an OR every
 event and command beat carries an odd best bid. The first level beat of
 ``reduced_basic`` is a command beat with best bid 1100, so the case exercises
@@ -832,16 +832,16 @@ Results
 ~~~~~~~
 
 We measured on seed 1 at the reduced size, on a machine shared with other
-runs. The netlist of ``make gl-synth`` has 298,815 cells, among them 50
-register-file macros (``fakeregfile_128x64``) and 40,704 flops, and took 22
-minutes of wall clock with a peak of 0.78 GB.
+runs. The netlist of ``make gl-synth`` has 241,214 cells, among them 50
+register-file macros (``fakeregfile_128x64``) and 40,704 flops, and took 12
+minutes of wall clock with a peak of 0.73 GB.
 
 ==================  ==========================  =============  =============  =====  ===========
 Target              Design                      Four-state     Same as RTL    Model  Wall clock
 ==================  ==========================  =============  =============  =====  ===========
-make xcheck-rtl     RTL as Yosys elaborates it  pass           reference      pass   3 min 18 s
-make xcheck-gl      ``make gl-synth`` netlist   pass           pass           pass   24 min 25 s
-make xcheck-fault   the same with ``_06166_``   no X, stopped  fail, line 23  fail   1 min 31 s
+make xcheck-rtl     RTL as Yosys elaborates it  pass           reference      pass   2 min 40 s
+make xcheck-gl      ``make gl-synth`` netlist   pass           pass           pass   17 min 57 s
+make xcheck-fault   the same with ``_06127_``   no X, stopped  fail, line 23  fail   1 min 12 s
                     as OR2                      in cycle 85
 ==================  ==========================  =============  =============  =====  ===========
 

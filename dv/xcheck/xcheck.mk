@@ -163,7 +163,7 @@ xcheck-gl: xcheck-rtl $(XC_RUN)/$(XC_GL_NAME).vvp $(XC_CASES)/done
 # run stops at its first beat that differs from the RTL run, and the target
 # passes only when xcheck-gl fails with a differing beat.
 XC_FAULT_MODULE  ?= qlb_best$$qlb_top.u_best
-XC_FAULT_CELL    ?= _06166_
+XC_FAULT_CELL    ?= _06127_
 XC_FAULT_NETLIST := $(XC_RUN)/fault_netlist.v
 
 $(XC_FAULT_NETLIST): $(XC_SYNTH_NETLIST) $(XC_ROOT)/dv/xcheck/xcheck.mk
