@@ -171,17 +171,22 @@ def main():
     if wall is not None:
         print(f"{'flow wall time':<16}{clock_text(wall):>10}")
 
+    # After the clock tree an arrival also holds the clock insertion delay, so
+    # the two stages are compared by slack.
     if rams:
-        print(f"== RAM ARRIVALS AT WC (ps, synth / {args.ram_after})")
-        print(f"{'RAM':<56}{'tiles':>6}{'read data':>18}{'address':>18}{'write data':>18}")
+        print(f"== RAM SLACKS AT WC (ps, synth / {args.ram_after})")
+        print(f"{'RAM':<56}{'tiles':>6}{'read data':>20}{'address':>20}{'write data':>20}")
         for ram in sorted(rams):
             stages_seen = rams[ram]
             if set(stages_seen) != {"synth", args.ram_after}:
                 print(f"pnr_report: {ram} is not in both RAM reports")
                 return 2
             synth, final = stages_seen["synth"], stages_seen[args.ram_after]
-            cells = [f"{synth[index]} / {final[index]}" for index in (1, 3, 5)]
-            print(f"{ram:<56}{final[0]:>6}{cells[0]:>18}{cells[1]:>18}{cells[2]:>18}")
+            if "-" in synth or "-" in final:
+                print(f"pnr_report: {ram} has a RAM path without timing")
+                return 2
+            cells = [f"{synth[index]} / {final[index]}" for index in (2, 4, 6)]
+            print(f"{ram:<56}{final[0]:>6}{cells[0]:>20}{cells[1]:>20}{cells[2]:>20}")
 
     # CLOSURE
     failures = []
