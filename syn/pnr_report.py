@@ -27,7 +27,7 @@ def read(path):
     return path.read_text(errors="replace")
 
 
-def signoff(path):
+def signoff(path, required):
     text = read(path)
     figures = {}
     timing = {}
@@ -50,8 +50,9 @@ def signoff(path):
         if key not in figures:
             raise ReportError(f"{path} has no {key}")
     corners = sorted({corner for corner, _ in timing})
-    if not corners:
-        raise ReportError(f"{path} has no timing")
+    for corner in required:
+        if corner not in corners:
+            raise ReportError(f"{path} has no timing at {corner}")
     for corner in corners:
         for check in ("setup", "hold"):
             if (corner, check) not in timing:
@@ -117,6 +118,8 @@ def main():
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path, required=True)
     parser.add_argument("--time", type=Path, help="/usr/bin/time -v record of the flow run")
+    parser.add_argument("--corners", nargs="+", default=["WC", "BC"],
+                        help="corners that the signoff report must time")
     parser.add_argument("--ram", action="store_true",
                         help="also print the RAM arrivals before placement and after routing")
     parser.add_argument("--ram-after", choices=("grt", "final"), default="final",
@@ -124,7 +127,7 @@ def main():
     args = parser.parse_args()
 
     try:
-        figures, timing, corners, unrouted = signoff(args.reports / "6_signoff.rpt")
+        figures, timing, corners, unrouted = signoff(args.reports / "6_signoff.rpt", args.corners)
         drc = drc_count(args.reports, args.logs)
         stages = stage_times(args.logs)
         rams = ram_table(args.reports, args.ram_after) if args.ram else {}
