@@ -13,12 +13,12 @@ export PLACE_DENSITY = 0.60
 
 # MACRO CHANNELS
 # A fakeregfile_128x64 has its 210 signal pins on one long edge, on M4 at three
-# tracks' pitch, with M1 to M4 blocked over the tile. With a 2 um halo and row
-# cut, standard cells sit 2 um from the pins, and the pins can face the blocked
-# back of a neighbour 4 um away. The halo and the row cut are 4 um across the
-# pin edge, so the pins have a cell-free channel to leave on M3 and M5.
-export MACRO_PLACE_HALO  = 4 2
-export MACRO_ROWS_HALO_X = 4
+# tracks' pitch, with M1 to M4 blocked over the tile. The halo is 4 um beside
+# the long edges, so two tiles side by side are 8 um apart rather than 4 um and
+# the pins have room to leave on M3 and M5. The row cut stays at the platform's
+# 2 um, because a 4 um cut leaves only slivers of rows in such a channel and
+# detailed placement cannot legalize the cells there.
+export MACRO_PLACE_HALO = 4 2
 
 # SIGNOFF FIGURES
 # The flow's own reports merge the corners, so a hook after its final report
