@@ -121,7 +121,7 @@ def main():
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"],
                         help="corners that the signoff report must time")
     parser.add_argument("--ram", action="store_true",
-                        help="also print the RAM arrivals before placement and after routing")
+                        help="also print the RAM slacks before placement and after routing")
     parser.add_argument("--ram-after", choices=("grt", "final"), default="final",
                         help="stage compared with the one before placement")
     args = parser.parse_args()
