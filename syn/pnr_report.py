@@ -27,7 +27,7 @@ def read(path):
     return path.read_text(errors="replace")
 
 
-def signoff(path):
+def signoff(path, required):
     text = read(path)
     figures = {}
     timing = {}
@@ -50,8 +50,9 @@ def signoff(path):
         if key not in figures:
             raise ReportError(f"{path} has no {key}")
     corners = sorted({corner for corner, _ in timing})
-    if not corners:
-        raise ReportError(f"{path} has no timing")
+    for corner in required:
+        if corner not in corners:
+            raise ReportError(f"{path} has no timing at {corner}")
     for corner in corners:
         for check in ("setup", "hold"):
             if (corner, check) not in timing:
@@ -117,14 +118,16 @@ def main():
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--logs", type=Path, required=True)
     parser.add_argument("--time", type=Path, help="/usr/bin/time -v record of the flow run")
+    parser.add_argument("--corners", nargs="+", default=["WC", "BC"],
+                        help="corners that the signoff report must time")
     parser.add_argument("--ram", action="store_true",
-                        help="also print the RAM arrivals before placement and after routing")
+                        help="also print the RAM slacks before placement and after routing")
     parser.add_argument("--ram-after", choices=("grt", "final"), default="final",
                         help="stage compared with the one before placement")
     args = parser.parse_args()
 
     try:
-        figures, timing, corners, unrouted = signoff(args.reports / "6_signoff.rpt")
+        figures, timing, corners, unrouted = signoff(args.reports / "6_signoff.rpt", args.corners)
         drc = drc_count(args.reports, args.logs)
         stages = stage_times(args.logs)
         rams = ram_table(args.reports, args.ram_after) if args.ram else {}
@@ -171,17 +174,22 @@ def main():
     if wall is not None:
         print(f"{'flow wall time':<16}{clock_text(wall):>10}")
 
+    # After the clock tree an arrival also holds the clock insertion delay, so
+    # the two stages are compared by slack.
     if rams:
-        print(f"== RAM ARRIVALS AT WC (ps, synth / {args.ram_after})")
-        print(f"{'RAM':<56}{'tiles':>6}{'read data':>18}{'address':>18}{'write data':>18}")
+        print(f"== RAM SLACKS AT WC (ps, synth / {args.ram_after})")
+        print(f"{'RAM':<56}{'tiles':>6}{'read data':>20}{'address':>20}{'write data':>20}")
         for ram in sorted(rams):
             stages_seen = rams[ram]
             if set(stages_seen) != {"synth", args.ram_after}:
                 print(f"pnr_report: {ram} is not in both RAM reports")
                 return 2
             synth, final = stages_seen["synth"], stages_seen[args.ram_after]
-            cells = [f"{synth[index]} / {final[index]}" for index in (1, 3, 5)]
-            print(f"{ram:<56}{final[0]:>6}{cells[0]:>18}{cells[1]:>18}{cells[2]:>18}")
+            if "-" in synth or "-" in final:
+                print(f"pnr_report: {ram} has a RAM path without timing")
+                return 2
+            cells = [f"{synth[index]} / {final[index]}" for index in (2, 4, 6)]
+            print(f"{ram:<56}{final[0]:>6}{cells[0]:>20}{cells[1]:>20}{cells[2]:>20}")
 
     # CLOSURE
     failures = []

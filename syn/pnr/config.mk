@@ -11,6 +11,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# MACRO CHANNELS
+# A fakeregfile_128x64 has its 210 signal pins on one long edge, on M4 at three
+# tracks' pitch, with M1 to M4 blocked over the tile. The halo is 4 um beside
+# the long edges, so two tiles side by side are 8 um apart rather than 4 um and
+# the pins have room to leave on M3 and M5. The row cut stays at the platform's
+# 2 um, because a 4 um cut leaves only slivers of rows in such a channel and
+# detailed placement cannot legalize the cells there.
+export MACRO_PLACE_HALO = 4 2
+
 # SIGNOFF FIGURES
 # The flow's own reports merge the corners, so a hook after its final report
 # writes timing per corner, cell and net counts into 6_signoff.rpt.
