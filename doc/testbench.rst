@@ -221,8 +221,10 @@ A few points need a definition beyond their name:
   leaf word (64 ticks) of either end of the new or the old window.
 
 The case column names the case that is meant to hit the point, and every one
-of them does. Hits are the sum over all 50 cases of ``make coverage`` on seed
-1, which hit all 51 points, so ``cover_known.txt`` lists none.
+of them does. Hits are the sum over the 50 cases of ``make coverage`` on seed
+1 before the slide walk cases were added, which hit all 51 points, so
+``cover_known.txt`` lists none. The 55 cases of the current suite hit all 51
+too.
 
 =================================  ================================================  =========================  ======
 Cover point                        Shows                                             Case                         Hits

@@ -1,7 +1,7 @@
 # SYNTHESIS AND PRE-PLACEMENT TIMING
 # Four runs of two cores fill the 8 cores of the build machine. The largest unit
-# runs peak at 2.3 GB (ladder), at least 1.6 GB (scheduler) and 1.2 GB (order
-# table), so four at once stay near 6 GB of its 24 GB.
+# runs peak at 2.3 GB (ladder), 1.6 GB (scheduler) and 1.1 GB (order table),
+# so four at once stay near 6 GB of its 24 GB.
 SYN_TOP   ?= qlb_top
 SYN_JOBS  ?= 4
 SYN_CORES ?= 2

@@ -91,7 +91,7 @@ case files").
 | --- | --- |
 | make lint | Verilator -Wall and slang on the full and the small build |
 | make test | unit testbenches and every top-level case in `dv/tests/cases` on the plain testbench build |
-| make unit | the unit testbenches alone, with the event, slide and full-table parts of the full-size order-table test run side by side |
+| make unit | the unit testbenches alone (the add queue's among them), with the event, slide and full-table parts of the full-size order-table test run side by side |
 | make cov-test | the per-case results and worst figures of the last `make coverage` run |
 | make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors) |
 | make elab-full | the same on the full-size build, by hand (over 25 minutes) |
@@ -105,7 +105,7 @@ case files").
 | make pnr | the stock OpenROAD flow on the reduced build, unit by unit from `syn/pnr/config.mk` and the block's SDC, with the report of each unit (outside CI); `make pnr-<unit>` lays out one unit and `make pnr-synth-<module>` synthesizes one module at that size |
 | make reduced-test | the top-level testbench built at the reduced size, on the case that the model writes at that size (outside CI) |
 | make gl-synth, make gl-test | synthesis of the whole block at the reduced size, and the same testbench and case on that netlist (outside CI) |
-| make xcheck-rtl, make xcheck-gl | the four-state reset check in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist (outside CI) |
+| make xcheck-rtl, make xcheck-gl | the four-state reset check in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist, with every output beat judged against the model, and the netlist's beats compared with the RTL run's (outside CI); `make xcheck-fault` runs it on a copy of the netlist with one gate changed, which must fail |
 
 ## Measured results
 
@@ -124,19 +124,25 @@ from the Python reference model.
 | maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
-| RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (677 of 688), branches 95.8% (1,019 of 1,064) | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors, 478 s with 4 jobs | make mutants |
+| RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (689 of 700), branches 95.8% (1,021 of 1,066), over 55 cases | make coverage |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors, 867 s with 4 jobs | make mutants |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
-| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 329.0 ps (ladder, 109.5 ps before its partial-flag split), 544.4 ps (order table), 639.0 ps (mid and log), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), 457.6 ps (scheduler, mapped with the flow's area script) | make synth SYN_TOP=<unit> |
-| worst setup slack before placement, slow corner, whole block, before the ladder's partial-flag split | at least 0 ps at 450 MHz | 109.5 ps (1,515,214 cells, 2,538 RAM macros, no failing endpoint; worst path inside the ladder, worst between units 857.3 ps from cfg to the scheduler) | make synth |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), every unit mapped with the flow's speed script | make synth SYN_TOP=<unit> |
+| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,366,219 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder) | make synth |
 | per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765) before the block owner copies, which add 4,352; qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
+| rebuild add queue against its own cycle model | | 145,304 checks at full size and 140,586 at the small size, 0 failed | make unit-ot_addq |
+| order table at the reduced size | | 59,887 cells with 20 macros (115,060 before the add queue was split into banks) | make pnr-synth-qlb_order_table |
+| plain testbench build | within 10 minutes | 6 min 59 s with 8 compile jobs at a load average of 11 to 17 (the coverage build 9 min 30 s) | make tb-build, make cov-build |
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots for 171 folds | make test (slide_guard) |
 | reduced-size case on the RTL | | 1 passed, 0 failed (216 level beats, 136 deltas) | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
-| control outputs known after reset from X, synthesized netlist, reduced size | every control output known | the same, on 358,355 cells with 40 macros | make xcheck-gl |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 18 min 50 s on the 8-core machine, 50 passed, 0 failed | .ci/run |
+| control outputs known after reset from X, synthesized netlist, reduced size | every control output known | the same, on 241,214 cells with 50 macros | make xcheck-gl |
+| netlist against the RTL run and the model, reduced size | the RTL run's beats, cycle included, and every beat and register read as the model expects | 802 beat lines the same as make xcheck-rtl (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses, 10,726 cycles) and all as expected, worst delta error 3.1e-5 | make xcheck-gl |
+| the netlist comparison with one gate of the level path changed | fails | failed at the first level beat, cycle 85 (best bid 1101 for 1100) | make xcheck-fault |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC. qlb_ladder was stopped in its detailed route, and the other six units have no layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ladder |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 44 min 26 s on the 8-core machine beside a synthesis and a layout, 55 passed, 0 failed | .ci/run |
 
 ## Formal proofs
 
@@ -168,23 +174,23 @@ from a refresh start to the delta port that the interface note states.
 
 | Issue | Reason |
 | --- | --- |
+| The walk cases cannot see the add queue's depth | The slide walk cases aim at the rebuild add queue from the ports, and only walk_clear_queued is built to clear its book while the queue is full. Nothing at the ports shows the depth, so the full and empty queue and its epoch drops are checked directly by `make unit-ot_addq`. |
 | The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
 | A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
-| The scheduler is mapped with the flow's area script | With the speed script ABC ran over 30 minutes on qlb_sched_cand without finishing, and on the earlier RTL 82 minutes on qlb_sched_scan. The area script maps the unit in 50 minutes and it meets 450 MHz alone with 457.6 ps (`make synth SYN_TOP=qlb_sched`), but its figure is not from the same mapping as the other units. Splitting the candidate logic into smaller modules would let the speed script finish. See `syn/README.rst`. |
 | A side's window flag can trail its last fold by two cycles | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. Those slots are still ahead of the completion record, where the interface note allows a waiting side. |
 | Corners that no directed test forces | A slide dropped in the cycle of a rebuild add was hit 5 times in the small ladder unit test and never at full size. The drop and arm decode rely on the active and the oldest waiting book being pending, which assertions check in simulation only. A scheduler host write no longer checks a dispatch in its own cycle, because the lane reads its parameters a cycle later, and no test aims at that cycle. The soak generator assumes a slide cannot finish within 150 cycles of its slot and a command leaves its FIFO within 100 idle cycles. |
 | Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | The order-table unit test does not see where a build starts after a clear ended the one before | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
-| The plain testbench build is slow with the delta checkers bound | With `dv/tb/qlb_tb_bind_delta.sv` in the build, one generated file of the plain build (`make tb-build`) was still compiling after 24 minutes, where the whole build took 3.5 minutes before. The coverage build that CI runs, with the same checkers, built in about 9 minutes. The checkers that follow every strike in arrays are the likely cause, and a plusarg strike would be cheaper. |
+| The dirty-strike bound checker cannot fire on the suite | In the testbench `qlb_fv_sched_bound` follows one strike with the full-size bound of 2,112 cycles, and no case keeps a book quiet that long (every Q line waits 400 cycles). A probe case with a longer wait caught a planted fault that never dispatches strike 0, but that case is not in the suite. |
+| Two long cases are near the runner's time-out | full_random and full_sequential need 270 to 300 s of processor time each, and took 501 and 529 s of wall time at a load average of 15 to 22, against the 900 s limit of `run_cases.py`. A more loaded machine can time them out, which fails the run. |
 | Full-size elaboration is outside CI | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
 | The level proof does not reach a slide's folds | `level` is bounded at 13 steps, the most that decides within the CI budget (step 13 alone ran over 10 minutes with yices, and bitwuzla and boolector were no faster). A slide accepted in the first slot is still in its walk at step 13, so rebuild adds, quiet sums and folds are checked only by the same checker bound into the testbench, which tracks every level of every case. Its cover task reaches a fold at step 25. No assumption removes a feature. |
 | Stamp order and the dirty-strike bound are each two proofs | `sched_order` and `delta_stamp`, and `sched_bound` and `delta_port`, are joined at the dispatch port, because a run of qlb_sched and qlb_delta together did not reach a second beat of a strike within 5 minutes. `delta_bank` starts at the scheduler's host write port, because with qlb_cfg and its AXI4-Lite handshakes in the model its cover was not reached within 28 steps. The bound holds for a refresh that starts with the delta unit idle and no sched command queued, while the host is quiet (`m_quiet`), and is checked for refreshes that start by step 14. In the testbench the bound checker follows one strike (`+fv_bound_strike`) with the full-size bound of a 4,096-strike chain, so it finds a strike that is never dispatched, not a late one. |
 | Formal proofs that read internal signals | The best, commit, level and delta checkers read a few internal signals of their units through `bind`, so a rename there must be followed in the checker. The best proof cuts the level and snapshot FIFO storage, so the bests and flags of a beat at the level port are not in it. The commit proof takes the sequence verdict and subscription match from the slot, and a FULL refusal from the table's count. |
-| Place and route does not close | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 243,544 cells with 50 register-file macros (`make pnr-synth-qlb_top`), so `make pnr` lays the block out unit by unit. Only `qlb_ladder` has run (27,728 cells, 18 macros, utilization 40.8%). After global route, with estimated parasitics, it had setup slack 266.8 ps and hold slack 52.5 ps at WC, and 1,190.4 ps and 15.8 ps at BC. Its detailed route was killed by the system after 30 minutes at 11.6 GB, with 8,929 violations left after the first iteration. The other seven units have not been laid out, and the order table (115,060 cells, most of them the rebuild add queue `qlb_ot_addq`) is beyond the machine's memory. There is no routed-net count, DRC count or post-route timing. See `syn/README.rst`. |
-| RAM wire share is known only up to global route | From the ladder at the reduced size, before placement and after global route: address and enable nets lost 340 to 620 ps of slack, write data 65 to 350 ps and read data at most 141 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
-| The netlist top-level test has no result | `make gl-test` was stopped after Verilator had elaborated the 358,355-cell netlist for 50 minutes at 3.6 GB, and a build flattened onto the cells' Liberty functions ran out of memory at 6.9 GB on the shared machine. That netlist was synthesized before the reduced build's 256-bit RAM threshold, so its RAMs of at most 4,096 bits are flops. |
+| Place and route does not close | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,214 cells with 50 register-file macros (`make gl-synth`), so `make pnr` lays the block out unit by unit. Two attempts were made at `qlb_ladder`. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there before it could finish. After global route, with estimated parasitics, it had setup slack 387.6 ps and hold slack 57.7 ps at WC, and 1,189.1 ps and 11.5 ps at BC (27,751 cells, 18 macros, utilization 40.8%). Only `qlb_mid_log` has closed (`make pnr-qlb_mid_log`, 2 h 15 min, 7.8 GB in the detailed router). `qlb_cfg` was stopped in global route, and the other five units have not been laid out. The order table is now 59,887 cells at this size and was not tried. See `syn/README.rst`. |
+| RAM wire share is known only up to global route | From the second ladder layout at the reduced size, before placement and after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
+| The netlist is tested on one case in Icarus only | `make xcheck-gl` runs `reduced_basic` on the netlist from X and judges every beat against the model and the RTL run, but the slide rules of the top-level checkers are not applied (that case has no slide), and the L, F and C rules are never exercised. The RTL run goes through the same Yosys front end as synthesis, so only the model check would catch a front-end fault common to both. `make gl-test` (Verilator on the netlist) did not finish elaborating an earlier 358,355-cell netlist in 50 minutes and was not tried on the current one. |
 | The four-state check runs at the reduced size, and on the RTL through Yosys | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
 | The model fails on unknown books at the reduced size | A read of BOOK_STATE or BOOK_CNT for a book at or above NUM_BOOKS raises an IndexError in the model, where the RTL returns 0. The reduced case reads books 0 and 1 only. |
-| make mutants | With 4 jobs it ran in 478 s in CI beside the other targets, and in 716 s on a machine loaded by other builds. The unit builds take most of each mutant's 14 to 127 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| make mutants | With 4 jobs it ran in 867 s in CI beside the other targets on a machine loaded by a synthesis and a layout, and in 478 s on a quieter one. The unit builds take most of each mutant's 14 to 127 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
 | Some cover points use fixed windows | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
-| The whole-block synthesis predates the ladder's partial-flag split | The whole-block figures of `make synth` (109.5 ps) were measured before the ladder change that took the ladder alone to 329.0 ps, and the run was not repeated. |
