@@ -869,9 +869,9 @@ reset asserted and stayed known to the end. The testbench's own figure line
 gives 108 delta beats, because its counter also takes a handshake on an edge
 with reset asserted, which the beat file leaves out.
 
-``make reduced-test`` was not run on this tree. Its earlier run gave 10,723
-cycles, 216 level beats, 136 deltas and 52 reads, with the ready pattern of the
-Verilator testbench, which differs from this one.
+``make reduced-test`` on the same RTL passed with 10,721 cycles, 216 level
+beats and 138 deltas (worst delta error 3.052e-05), with the ready pattern of
+the Verilator testbench, which differs from this one.
 
 ``make gl-test`` was not run on this netlist. On an earlier netlist of 358,355
 cells, whose RAMs of at most 4,096 bits were flops, Verilator was still

@@ -136,7 +136,7 @@ from the Python reference model.
 | order table at the reduced size | | 59,887 cells with 20 macros (115,060 before the add queue was split into banks) | make pnr-synth-qlb_order_table |
 | plain testbench build | within 10 minutes | 6 min 59 s with 8 compile jobs at a load average of 11 to 17 (the coverage build 9 min 30 s) | make tb-build, make cov-build |
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots for 171 folds | make test (slide_guard) |
-| reduced-size case on the RTL | | 1 passed, 0 failed (216 level beats, 136 deltas) | make reduced-test |
+| reduced-size case on the RTL | | 1 passed, 0 failed (216 level beats, 138 deltas, 10,721 cycles) | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | control outputs known after reset from X, synthesized netlist, reduced size | every control output known | the same, on 241,214 cells with 50 macros | make xcheck-gl |
 | netlist against the RTL run and the model, reduced size | the RTL run's beats, cycle included, and every beat and register read as the model expects | 802 beat lines the same as make xcheck-rtl (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses, 10,726 cycles) and all as expected, worst delta error 3.1e-5 | make xcheck-gl |
