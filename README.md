@@ -125,7 +125,7 @@ from the Python reference model.
 | orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
 | orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (689 of 700), branches 95.8% (1,021 of 1,066), over 55 cases | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors, 867 s with 4 jobs | make mutants |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors, 931 s with 4 jobs | make mutants |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), every unit mapped with the flow's speed script | make synth SYN_TOP=<unit> |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,366,219 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder) | make synth |
@@ -142,7 +142,7 @@ from the Python reference model.
 | netlist against the RTL run and the model, reduced size | the RTL run's beats, cycle included, and every beat and register read as the model expects | 802 beat lines the same as make xcheck-rtl (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses, 10,726 cycles) and all as expected, worst delta error 3.1e-5 | make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | failed at the first level beat, cycle 85 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC. qlb_ladder was stopped in its detailed route, and the other six units have no layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ladder |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 44 min 26 s on the 8-core machine beside a synthesis and a layout, 55 passed, 0 failed | .ci/run |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 30 min 41 s on the 8-core machine with a reduced-size test beside it, 55 passed, 0 failed (44 min 26 s on an earlier tree beside a synthesis and a layout) | .ci/run |
 
 ## Formal proofs
 
@@ -192,5 +192,5 @@ from a refresh start to the delta port that the interface note states.
 | The netlist is tested on one case in Icarus only | `make xcheck-gl` runs `reduced_basic` on the netlist from X and judges every beat against the model and the RTL run, but the slide rules of the top-level checkers are not applied (that case has no slide), and the L, F and C rules are never exercised. The RTL run goes through the same Yosys front end as synthesis, so only the model check would catch a front-end fault common to both. `make gl-test` (Verilator on the netlist) did not finish elaborating an earlier 358,355-cell netlist in 50 minutes and was not tried on the current one. |
 | The four-state check runs at the reduced size, and on the RTL through Yosys | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
 | The model fails on unknown books at the reduced size | A read of BOOK_STATE or BOOK_CNT for a book at or above NUM_BOOKS raises an IndexError in the model, where the RTL returns 0. The reduced case reads books 0 and 1 only. |
-| make mutants | With 4 jobs it ran in 867 s in CI beside the other targets on a machine loaded by a synthesis and a layout, and in 478 s on a quieter one. The unit builds take most of each mutant's 14 to 127 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| make mutants | With 4 jobs it ran in 931 s in CI beside the other targets, and in 867 s with a synthesis and a layout also running. The unit builds take most of each mutant's 14 to 127 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
 | Some cover points use fixed windows | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
