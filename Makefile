@@ -25,7 +25,8 @@ ci:
 	exit $$status
 
 # LINT
-LINTS := verilator verilator-small slang slang-small
+LINTS := verilator verilator-small slang slang-small format
+VERIBLE_FORMAT ?= verible-verilog-format
 
 .PHONY: $(addprefix lint-,$(LINTS))
 
@@ -42,6 +43,16 @@ lint-slang:
 
 lint-slang-small:
 	$(SLANG) -Wextra -Werror -DQLB_SMALL -F $(RTL_F) --top qlb_top
+
+# Every RTL file must be as Verible writes it (house style). --verify fails
+# when formatting would change a file, but exits 0 on a file it cannot parse,
+# so any message on its error output fails as well.
+lint-format:
+	@status=0; for f in $$(find rtl -name '*.sv' | sort); do \
+	  err=$$($(VERIBLE_FORMAT) --verify --inplace=false "$$f" 2>&1 > /dev/null) \
+	    && [ -z "$$err" ] || { echo "lint-format: $$f is not Verible-formatted $$err"; status=1; }; \
+	done; \
+	echo "lint-format: $$(find rtl -name '*.sv' | wc -l) RTL files checked"; exit $$status
 
 # ELABORATION
 # The full-size design takes Yosys over 25 minutes, so CI elaborates the small

@@ -592,6 +592,8 @@ Offset     Name              Access  Fields
                                      slot is left empty, reset 16, 0 means 256
 0x034      SLIDE_CNT         RO      slides completed
 0x038      GUARD_CNT         RO      slots left empty by the guard
+0x03C      VERSION           RO      [7:0] patch, [15:8] minor, [31:16] major;
+                                     0x00010000 for release 1.0.0
 0x040      BCMD_SEQ_LO       RW      sequence [31:0]
 0x044      BCMD_SEQ_HI       RW      sequence [63:32]
 0x048      BCMD_INSTR        RW      instrument

@@ -389,6 +389,7 @@ def case_basic():
     case.read(0x000)
     case.read(0x004)
     case.read(0x008)
+    case.read(0x03C)
     case.read(STATUS, 0x1)
     bind(case, [(0, 0, 0x1001, 10000), (1, 1, 0x2002, 0)])
     a, b = 0x1001, 0x2002

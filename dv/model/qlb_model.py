@@ -708,6 +708,8 @@ class Model:
     def read(self, addr):
         if addr == 0x000:
             return 0x514C4231
+        if addr == 0x03C:
+            return 0x00010000
         if addr == 0x004:
             return NUM_BOOKS | (NUM_FEEDS << 8) | (2 << 16)
         if addr == 0x008:
@@ -744,11 +746,15 @@ class Model:
                 value |= 2 | owner << 4 | self.books[owner].bank << 8
             return value
         if 0x100 <= addr < 0x140:
+            if (addr - 0x100) // 4 >= NUM_BOOKS:
+                return 0
             b = self.books[(addr - 0x100) // 4]
             return b.gen | b.bank << 8 | int(b.bound) << 9 | int(b.stale) << 10 | b.feed << 12
         if 0x200 <= addr < 0x240:
             return self.feed_cnt[(addr - 0x200) // 16][(addr % 16) // 4]
         if 0x400 <= addr < 0x600 and (addr % 32) < 20:
+            if (addr - 0x400) // 32 >= NUM_BOOKS:
+                return 0
             return self.book_cnt[(addr - 0x400) // 32][(addr % 32) // 4]
         return self.regs.get(addr, 0)
 

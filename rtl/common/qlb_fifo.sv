@@ -1,7 +1,7 @@
 // Synchronous FIFO in flops with a registered count.
 module qlb_fifo #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 4,
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic             i_clk,

@@ -1,16 +1,16 @@
 // One-read one-write RAM with a registered read, behind which every RAM sits.
 module qlb_ram_1r1w #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 16,
+    parameter  int WIDTH  = 8,
+    parameter  int DEPTH  = 16,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_rd_en,
     input  logic [ADDR_W-1:0] i_rd_addr,
-    output logic [WIDTH-1:0]  o_rd_data,
+    output logic [ WIDTH-1:0] o_rd_data,
     input  logic              i_wr_en,
     input  logic [ADDR_W-1:0] i_wr_addr,
-    input  logic [WIDTH-1:0]  i_wr_data
+    input  logic [ WIDTH-1:0] i_wr_data
 );
 
 `ifdef QLB_ASAP7

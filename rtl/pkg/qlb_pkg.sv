@@ -158,15 +158,15 @@ package qlb_pkg;
   } rec_kind_e;
 
   typedef enum logic [3:0] {
-    CMD_ST_OK        = 4'd0,
-    CMD_ST_BOUND     = 4'd1,  // add: book or (feed, instrument) already bound
-    CMD_ST_UNBOUND   = 4'd2,  // book not bound to the command's feed
+    CMD_ST_OK         = 4'd0,
+    CMD_ST_BOUND      = 4'd1,  // add: book or (feed, instrument) already bound
+    CMD_ST_UNBOUND    = 4'd2,  // book not bound to the command's feed
     CMD_ST_SLIDE_BEST = 4'd3,  // slide would push a best out of the window
     CMD_ST_SLIDE_BUSY = 4'd4,  // slide already pending
-    CMD_ST_SLIDE_ARG = 4'd5,  // shift not a multiple of a leaf or too large
-    CMD_ST_OWNER     = 4'd6,  // strike block owned by another book
-    CMD_ST_ORDER     = 4'd7,  // command sequence not after the last one queued
-    CMD_ST_FULL      = 4'd8   // command FIFO full
+    CMD_ST_SLIDE_ARG  = 4'd5,  // shift not a multiple of a leaf or too large
+    CMD_ST_OWNER      = 4'd6,  // strike block owned by another book
+    CMD_ST_ORDER      = 4'd7,  // command sequence not after the last one queued
+    CMD_ST_FULL       = 4'd8   // command FIFO full
   } cmd_status_e;
 
   typedef struct packed {
@@ -227,28 +227,28 @@ package qlb_pkg;
   } bcmd_kind_e;
 
   typedef struct packed {
-    bcmd_kind_e                 kind;
-    logic                       immediate;
-    seq_t                       seq;
-    feed_t                      feed;
-    book_t                      book;
-    logic [INSTR_W-1:0]         instr;
-    price_t                     base;  // window base of an added book
-    logic signed [SHIFT_W-1:0]  shift;
-    tag_t                       tag;
+    bcmd_kind_e                kind;
+    logic                      immediate;
+    seq_t                      seq;
+    feed_t                     feed;
+    book_t                     book;
+    logic [INSTR_W-1:0]        instr;
+    price_t                    base;       // window base of an added book
+    logic signed [SHIFT_W-1:0] shift;
+    tag_t                      tag;
   } bcmd_t;
 
   // Book command as applied in a slot
   typedef struct packed {
-    logic                       valid;
-    logic                       ok;
-    cmd_status_e                status;
-    bcmd_kind_e                 kind;
-    book_t                      book;
-    price_t                     base;
-    logic signed [SHIFT_W-1:0]  shift;
-    tag_t                       tag;
-    epoch_t                     epoch;  // book epoch before the slot, set by the order table
+    logic                      valid;
+    logic                      ok;
+    cmd_status_e               status;
+    bcmd_kind_e                kind;
+    book_t                     book;
+    price_t                    base;
+    logic signed [SHIFT_W-1:0] shift;
+    tag_t                      tag;
+    epoch_t                    epoch;   // book epoch before the slot, set by the order table
   } bcmd_apply_t;
 
   // SCHED COMMANDS
@@ -266,8 +266,8 @@ package qlb_pkg;
     seq_t                     seq;
     feed_t                    feed;
     book_t                    book;
-    strike_t                  strike;  // strike, or block in the upper bits
-    logic [BLOCK_STRIKES-1:0] mask;  // strikes of an added block
+    strike_t                  strike;     // strike, or block in the upper bits
+    logic [BLOCK_STRIKES-1:0] mask;       // strikes of an added block
     tag_t                     tag;
   } scmd_t;
 
@@ -282,8 +282,8 @@ package qlb_pkg;
     logic        valid;
     feed_t       feed;
     seq_t        seq;
-    logic        seq_ok;  // in order, baseline or gap; false for an old sequence
-    logic        apply;  // subscribed, good type and sequence: the book acts on it
+    logic        seq_ok;     // in order, baseline or gap; false for an old sequence
+    logic        apply;      // subscribed, good type and sequence: the book acts on it
     book_t       book;
     ev_type_e    ev_type;
     order_id_t   order_id;
@@ -296,13 +296,13 @@ package qlb_pkg;
 
   // LADDER OPERATION: ORDER TABLE TO LADDER
   typedef struct packed {
-    logic                     valid;
-    book_t                    book;
-    side_e                    side;
-    price_t                   price;
-    logic signed [QTY_W:0]    qty_delta;
-    logic signed [1:0]        count_delta;
-    logic                     walked;  // the active slide walk has passed this order
+    logic                  valid;
+    book_t                 book;
+    side_e                 side;
+    price_t                price;
+    logic signed [QTY_W:0] qty_delta;
+    logic signed [1:0]     count_delta;
+    logic                  walked;       // the active slide walk has passed this order
   } lop_t;
 
   // Slot as it leaves the order table, after its ladder operations
@@ -311,9 +311,9 @@ package qlb_pkg;
     feed_t       feed;
     seq_t        seq;
     logic        seq_ok;
-    logic        beat;  // the slot emits an event beat for its book
+    logic        beat;       // the slot emits an event beat for its book
     book_t       book;
-    logic        clear;  // the event clears its book
+    logic        clear;      // the event clears its book
     book_vec_t   stale_set;
     book_vec_t   stale_clr;
     bcmd_apply_t bcmd;
@@ -350,7 +350,7 @@ package qlb_pkg;
     price_t    bid;
     logic      ask_valid;
     price_t    ask;
-    logic      clr_valid;  // a command emptied clr_book
+    logic      clr_valid;   // a command emptied clr_book
     book_t     clr_book;
     book_vec_t stale;
   } book_token_t;
@@ -379,12 +379,12 @@ package qlb_pkg;
   } lane_req_t;
 
   typedef struct packed {
-    logic                     valid;
-    book_t                    book;
-    logic                     bank;
-    gen_t                     gen;
-    ln_t                      ln_s;
-    seq_t                     stamp;
+    logic                      valid;
+    book_t                     book;
+    logic                      bank;
+    gen_t                      gen;
+    ln_t                       ln_s;
+    seq_t                      stamp;
     lane_req_t [NUM_LANES-1:0] lane;
   } dispatch_t;
 
@@ -411,10 +411,10 @@ package qlb_pkg;
 
   // HOST PARAMETER WRITES
   typedef struct packed {
-    ln_t                  ln_k;
-    logic [INV_M_W-1:0]   inv_m;
-    logic [INV_SH_W-1:0]  inv_sh;
-    d1_t                  c;
+    ln_t                 ln_k;
+    logic [INV_M_W-1:0]  inv_m;
+    logic [INV_SH_W-1:0] inv_sh;
+    d1_t                 c;
   } strike_prm_t;
 
   typedef struct packed {
@@ -462,11 +462,11 @@ package qlb_pkg;
   typedef struct packed {
     logic       valid;
     book_t      book;
-    epoch_t     epoch;  // book epoch at the slide's slot
-    price_t     base;  // new window base
+    epoch_t     epoch;     // book epoch at the slide's slot
+    price_t     base;      // new window base
     price_t     enter_lo;  // entering range [enter_lo, enter_hi), leaf aligned
     price_t     enter_hi;
-    logic [1:0] build;  // per side: entering orders go to the rebuild RAM
+    logic [1:0] build;     // per side: entering orders go to the rebuild RAM
   } slide_req_t;
   // Live order of the walked book, from the walk to the ladder
   typedef struct packed {
@@ -484,10 +484,10 @@ package qlb_pkg;
   // Fold snapshot or slide completion, from the ladder to best
   typedef struct packed {
     logic   valid;
-    logic   done;  // completion record; price is the new base
+    logic   done;   // completion record; price is the new base
     book_t  book;
     feed_t  feed;
-    seq_t   seq;  // newest accepted sequence of the book's feed before the fold
+    seq_t   seq;    // newest accepted sequence of the book's feed before the fold
     side_e  side;
     price_t price;
     qsum_t  qty;
@@ -495,7 +495,7 @@ package qlb_pkg;
   } snap_t;
   // Slide state for the registers
   typedef struct packed {
-    book_vec_t pending;  // accepted and not complete
+    book_vec_t pending;    // accepted and not complete
     logic      walking;
     book_t     walk_book;
   } slide_stat_t;
@@ -510,8 +510,8 @@ package qlb_pkg;
   endfunction
 
   function automatic logic [12:0] hash_fold1(order_id_t id);
-    return rotl13(id[12:0], 7) ^ rotl13(id[25:13], 2) ^ rotl13(id[38:26], 11)
-         ^ rotl13(id[51:39], 5) ^ rotl13({1'b0, id[63:52]}, 9);
+    return rotl13(id[12:0], 7) ^ rotl13(id[25:13], 2) ^ rotl13(id[38:26], 11) ^
+        rotl13(id[51:39], 5) ^ rotl13({1'b0, id[63:52]}, 9);
   endfunction
 
 endpackage

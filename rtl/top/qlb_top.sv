@@ -7,19 +7,19 @@ module qlb_top
     // EVENT STREAM
     input  logic                   i_ev_tvalid,
     output logic                   o_ev_tready,
-    input  logic [EV_DATA_W-1:0]   i_ev_tdata,
-    input  logic [EV_USER_W-1:0]   i_ev_tuser,
-    input  logic [1:0]             i_ev_tid,
+    input  logic [  EV_DATA_W-1:0] i_ev_tdata,
+    input  logic [  EV_USER_W-1:0] i_ev_tuser,
+    input  logic [            1:0] i_ev_tid,
     // LEVEL STREAM
     output logic                   o_lvl_tvalid,
     input  logic                   i_lvl_tready,
-    output logic [LVL_DATA_W-1:0]  o_lvl_tdata,
-    output logic [LVL_USER_W-1:0]  o_lvl_tuser,
+    output logic [ LVL_DATA_W-1:0] o_lvl_tdata,
+    output logic [ LVL_USER_W-1:0] o_lvl_tuser,
     // DELTA STREAM
     output logic                   o_dlt_tvalid,
     input  logic                   i_dlt_tready,
-    output logic [DLT_DATA_W-1:0]  o_dlt_tdata,
-    output logic [DLT_USER_W-1:0]  o_dlt_tuser,
+    output logic [ DLT_DATA_W-1:0] o_dlt_tdata,
+    output logic [ DLT_USER_W-1:0] o_dlt_tuser,
     // AXI4-LITE
     input  logic                   s_axil_awvalid,
     output logic                   s_axil_awready,
@@ -27,78 +27,78 @@ module qlb_top
     input  logic                   s_axil_wvalid,
     output logic                   s_axil_wready,
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic [3:0]             s_axil_wstrb,
+    input  logic [            3:0] s_axil_wstrb,
     output logic                   s_axil_bvalid,
     input  logic                   s_axil_bready,
-    output logic [1:0]             s_axil_bresp,
+    output logic [            1:0] s_axil_bresp,
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
     output logic                   s_axil_rvalid,
     input  logic                   s_axil_rready,
     output logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [1:0]             s_axil_rresp,
+    output logic [            1:0] s_axil_rresp,
     output logic                   o_irq
 );
 
   // BOOK PIPELINE
-  slot_t                        slot;
-  slot_meta_t                   ot_meta;
-  lop_t                         ot_lop;
-  slot_meta_t                   ld_meta;
-  lvl_upd_t                     ld_upd;
-  occ_upd_t                     ld_occ;
-  book_token_t                  book_token;
-  mid_token_t                   mid_token;
-  logic                         init_done;
-  logic [1:0]                   lvl_credit;
-  book_vec_t                    stale;
+  slot_t                                         slot;
+  slot_meta_t                                    ot_meta;
+  lop_t                                          ot_lop;
+  slot_meta_t                                    ld_meta;
+  lvl_upd_t                                      ld_upd;
+  occ_upd_t                                      ld_occ;
+  book_token_t                                   book_token;
+  mid_token_t                                    mid_token;
+  logic                                          init_done;
+  logic         [            1:0]                lvl_credit;
+  book_vec_t                                     stale;
 
   // WINDOW SLIDES
-  slide_req_t                   slide_req;
-  rb_add_t                      rb_add;
-  walk_done_t                   walk_done;
-  logic                         walk_active;
-  book_t                        walk_book;
-  occ_upd_t                     ld_slide_occ;
-  snap_t                        snap;
-  logic                         fold_credit;
-  logic [1:0][NUM_BOOKS-1:0]    window;
-  logic                         slot_hold;
-  logic [GUARD_W-1:0]           guard_slots;
-  cmd_done_t                    slide_cmd_done;
-  book_vec_t                    slide_pending;
-  slide_stat_t                  slide_stat;
+  slide_req_t                                    slide_req;
+  rb_add_t                                       rb_add;
+  walk_done_t                                    walk_done;
+  logic                                          walk_active;
+  book_t                                         walk_book;
+  occ_upd_t                                      ld_slide_occ;
+  snap_t                                         snap;
+  logic                                          fold_credit;
+  logic         [            1:0][NUM_BOOKS-1:0] window;
+  logic                                          slot_hold;
+  logic         [    GUARD_W-1:0]                guard_slots;
+  cmd_done_t                                     slide_cmd_done;
+  book_vec_t                                     slide_pending;
+  slide_stat_t                                   slide_stat;
 
   // DELTA PIPELINE
-  dispatch_t                    dispatch;
-  prm_wr_t                      lane_prm_wr;
-  strike_evt_t                  strike_evt;
-  lane_result_t [NUM_LANES-1:0] lane_result;
-  logic [1:0]                   dlt_credit;
+  dispatch_t                                     dispatch;
+  prm_wr_t                                       lane_prm_wr;
+  strike_evt_t                                   strike_evt;
+  lane_result_t [  NUM_LANES-1:0]                lane_result;
+  logic         [            1:0]                dlt_credit;
 
   // HOST
-  logic [NUM_FEEDS-1:0]         resync;
-  logic                         bcmd_valid;
-  bcmd_t                        bcmd;
-  logic                         bcmd_accept;
-  logic [NUM_FEEDS-1:0]         bcmd_empty;
-  cmd_done_t                    bcmd_done;
-  book_vec_t                    bound;
-  feed_t [NUM_BOOKS-1:0]        book_feed;
-  logic                         scmd_valid;
-  scmd_t                        scmd;
-  logic                         scmd_accept;
-  logic [NUM_FEEDS-1:0]         scmd_empty;
-  cmd_done_t                    scmd_done;
-  prm_wr_t                      host_prm_wr;
-  logic                         prm_wr_done;
-  logic                         prm_wr_ok;
-  strike_t                      state_strike;
-  logic [31:0]                  strike_state;
-  gen_t [NUM_BOOKS-1:0]         gen;
-  book_vec_t                    active_bank;
-  cnt_evt_t [NUM_CNT_SRC-1:0]   cnt;
+  logic         [  NUM_FEEDS-1:0]                resync;
+  logic                                          bcmd_valid;
+  bcmd_t                                         bcmd;
+  logic                                          bcmd_accept;
+  logic         [  NUM_FEEDS-1:0]                bcmd_empty;
+  cmd_done_t                                     bcmd_done;
+  book_vec_t                                     bound;
+  feed_t        [  NUM_BOOKS-1:0]                book_feed;
+  logic                                          scmd_valid;
+  scmd_t                                         scmd;
+  logic                                          scmd_accept;
+  logic         [  NUM_FEEDS-1:0]                scmd_empty;
+  cmd_done_t                                     scmd_done;
+  prm_wr_t                                       host_prm_wr;
+  logic                                          prm_wr_done;
+  logic                                          prm_wr_ok;
+  strike_t                                       state_strike;
+  logic         [           31:0]                strike_state;
+  gen_t         [  NUM_BOOKS-1:0]                gen;
+  book_vec_t                                     active_bank;
+  cnt_evt_t     [NUM_CNT_SRC-1:0]                cnt;
 
   qlb_ingress u_ingress (
       .i_clk        (i_clk),

@@ -76,6 +76,7 @@ module qlb_cfg
   localparam word_addr_t ADDR_GUARD = word_addr_t'('h030 >> 2);
   localparam word_addr_t ADDR_SLIDE_CNT = word_addr_t'('h034 >> 2);
   localparam word_addr_t ADDR_GUARD_CNT = word_addr_t'('h038 >> 2);
+  localparam word_addr_t ADDR_VERSION = word_addr_t'('h03C >> 2);
   localparam word_addr_t ADDR_BCMD_SEQ_LO = word_addr_t'('h040 >> 2);
   localparam word_addr_t ADDR_BCMD_SEQ_HI = word_addr_t'('h044 >> 2);
   localparam word_addr_t ADDR_BCMD_INSTR = word_addr_t'('h048 >> 2);
@@ -106,6 +107,8 @@ module qlb_cfg
   localparam logic [31:0] MASK_PRM_INV = 32'h3F03_FFFF;
 
   localparam logic [31:0] ID_VALUE = 32'h514C_4231;
+  // Release 1.0.0: [31:16] major, [15:8] minor, [7:0] patch
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [31:0] SIZE0_VALUE = {8'd0, 8'(NUM_LANES), 8'(NUM_FEEDS), 8'(NUM_BOOKS)};
   localparam logic [31:0] SIZE1_VALUE = {16'(NUM_TICKS), 16'(NUM_STRIKES)};
   localparam logic [31:0] GUARD_RESET = 32'd16;
@@ -656,6 +659,7 @@ module qlb_cfg
         ADDR_GUARD:       misc_word = guard_r;
         ADDR_SLIDE_CNT:   misc_word = slide_count_r;
         ADDR_GUARD_CNT:   misc_word = guard_count_r;
+        ADDR_VERSION:     misc_word = VERSION_VALUE;
         ADDR_BCMD_SEQ_LO: misc_word = bcmd_seq_lo_r;
         ADDR_BCMD_SEQ_HI: misc_word = bcmd_seq_hi_r;
         ADDR_BCMD_INSTR:  misc_word = bcmd_instr_r;

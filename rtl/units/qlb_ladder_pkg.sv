@@ -44,7 +44,7 @@ package qlb_ladder_pkg;
   typedef struct packed {
     logic        valid;
     level_mode_e mode;
-    qsum_t       qty_delta;  // two's complement
+    qsum_t       qty_delta;    // two's complement
     count_t      count_delta;
   } side_cls_t;
 
@@ -59,15 +59,15 @@ package qlb_ladder_pkg;
   typedef struct packed {
     logic         done;
     block_index_t rank;  // entering blocks counted from the low end
-    logic         any;  // a fold has been issued in the block at rank
-    pos_t         pos;  // position of that fold
+    logic         any;   // a fold has been issued in the block at rank
+    pos_t         pos;   // position of that fold
   } frontier_t;
 
   // Entering range of a book, in leaf words
   typedef struct packed {
     block_index_t low;  // block index of the lowest entering block
     block_index_t blocks;  // entering blocks, 0 for no slide
-    logic [1:0]   build;  // per side: the entering orders are rebuilt
+    logic [1:0] build;  // per side: the entering orders are rebuilt
   } enter_t;
 
 endpackage

@@ -3,19 +3,19 @@ module qlb_ladder_rebuild
   import qlb_pkg::*;
   import qlb_ladder_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_drop,      // forget every level and the adds in flight
-    input  logic                 i_adding,    // adds may come, the add port owns the read
-    input  logic                 i_folding,   // fold reads may come
-    input  logic                 i_add,       // dropped here if i_drop is set
-    input  tick_t                i_add_tick,
-    input  qty_t                 i_add_qty,
-    input  logic                 i_rd,        // fold read, only while no add is in flight
-    input  tick_t                i_rd_tick,   // and the level leaves the touched set
-    output level_t               o_rd_level,  // one cycle after i_rd, zero if never added
-    output logic                 o_busy,
-    output logic [NUM_TICKS-1:0] o_touched
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_drop,      // forget every level and the adds in flight
+    input  logic                   i_adding,    // adds may come, the add port owns the read
+    input  logic                   i_folding,   // fold reads may come
+    input  logic                   i_add,       // dropped here if i_drop is set
+    input  tick_t                  i_add_tick,
+    input  qty_t                   i_add_qty,
+    input  logic                   i_rd,        // fold read, only while no add is in flight
+    input  tick_t                  i_rd_tick,   // and the level leaves the touched set
+    output level_t                 o_rd_level,  // one cycle after i_rd, zero if never added
+    output logic                   o_busy,
+    output logic   [NUM_TICKS-1:0] o_touched
 );
 
   localparam int NUM_FWD = 2;  // adds between a read and the write it must see
@@ -27,19 +27,19 @@ module qlb_ladder_rebuild
   } add_t;
 
   // STAGES
-  add_t                 r1_add_r;
-  logic [  NUM_FWD-1:0] r1_hit_r;
-  logic                 r1_touched_r;
-  logic                 r2_valid_r;
-  tick_t                r2_tick_r;
-  level_t               r2_level_r;
-  level_t               r3_level_r;
-  logic [NUM_TICKS-1:0] touched_r;
-  level_t               ram_rd;
-  logic                 rd_touched_r;
+  add_t                   r1_add_r;
+  logic   [  NUM_FWD-1:0] r1_hit_r;
+  logic                   r1_touched_r;
+  logic                   r2_valid_r;
+  tick_t                  r2_tick_r;
+  level_t                 r2_level_r;
+  level_t                 r3_level_r;
+  logic   [NUM_TICKS-1:0] touched_r;
+  level_t                 ram_rd;
+  logic                   rd_touched_r;
 
   // READ AND HIT DETECT
-  logic [NUM_FWD-1:0] hit;
+  logic   [  NUM_FWD-1:0] hit;
 
   assign hit[0] = i_add && r1_add_r.valid && (r1_add_r.tick == i_add_tick);
   assign hit[1] = i_add && r2_valid_r && (r2_tick_r == i_add_tick);
@@ -135,15 +135,18 @@ module qlb_ladder_rebuild
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd |-> i_folding && !i_adding)
   else $error("qlb_ladder_rebuild: fold read outside the fold phase");
   a_add_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_add |-> !$isunknown({i_add_tick, i_add_qty}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add |-> !$isunknown(
+      {i_add_tick, i_add_qty}
+  ));
   a_count_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      r1_add_r.valid |-> old_level.count != '1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_add_r.valid |-> old_level.count != '1)
   else $error("qlb_ladder_rebuild: order count overflow");
   a_read_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rd) && rd_touched_r |-> !$isunknown(ram_rd))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rd
+  ) && rd_touched_r |-> !$isunknown(
+      ram_rd
+  ))
   else $error("qlb_ladder_rebuild: touched level read back unknown");
 `endif
 

@@ -88,7 +88,7 @@ module qlb_ladder_side
   summary_t     [NUM_BOOKS-1:0] summary_r;
   summary_t     [NUM_BOOKS-1:0] summary_nxt;
   book_vec_t    [  NUM_FWD-1:0] clear_r;  // clear_r[n] landed n + 1 cycles ago
-  block_clear_t [NUM_FWD-2:0]   block_clear_r;
+  block_clear_t [  NUM_FWD-2:0] block_clear_r;
   block_clear_t [  NUM_FWD-1:0] block_stage;  // same ages as clear_r
 
   // RAM PORTS
@@ -381,26 +381,26 @@ module qlb_ladder_side
   assign slide_out  = c3_valid_r && ((c3_mode_r == MODE_FOLD) || (c3_mode_r == MODE_SUMMARY));
 
   always_comb begin
-    occ.valid      = 1'b1;
-    occ.book       = c3_book_r;
-    occ.side       = SIDE;
-    occ.leaf_index = addr3.tick.block;
-    occ.leaf       = c3_leaf_r;
-    occ.summary    = c3_summary_r;
+    occ.valid         = 1'b1;
+    occ.book          = c3_book_r;
+    occ.side          = SIDE;
+    occ.leaf_index    = addr3.tick.block;
+    occ.leaf          = c3_leaf_r;
+    occ.summary       = c3_summary_r;
 
-    o_upd.valid    = normal_out;
-    o_upd.book     = c3_book_r;
-    o_upd.side     = SIDE;
-    o_upd.price    = c3_price_r;
-    o_upd.qty      = c3_level_r.qty;
-    o_upd.count    = c3_level_r.count;
+    o_upd.valid       = normal_out;
+    o_upd.book        = c3_book_r;
+    o_upd.side        = SIDE;
+    o_upd.price       = c3_price_r;
+    o_upd.qty         = c3_level_r.qty;
+    o_upd.count       = c3_level_r.count;
 
-    o_fold         = o_upd;
-    o_fold.valid   = c3_valid_r && (c3_mode_r == MODE_FOLD);
+    o_fold            = o_upd;
+    o_fold.valid      = c3_valid_r && (c3_mode_r == MODE_FOLD);
 
-    o_occ          = occ;
-    o_occ.valid    = normal_out;
-    o_slide_occ    = occ;
+    o_occ             = occ;
+    o_occ.valid       = normal_out;
+    o_slide_occ       = occ;
     o_slide_occ.valid = slide_out;
   end
 

@@ -3,53 +3,53 @@ module qlb_ladder_slide
   import qlb_pkg::*;
   import qlb_ladder_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_meta_t                             i_meta,           // sequence and flags unused
+    input slot_meta_t i_meta,  // sequence and flags unused
     /* verilator lint_on UNUSEDSIGNAL */
     // STATE FOR THE DECISION
-    output book_t                                  o_query_book,
-    input  summary_t       [                  1:0] i_query_summary,  // per side, ops before c1
-    input  logic           [                  1:0] i_c1_add,         // c1 op adds to the query book
-    input  block_index_t                           i_c1_block,
-    input  logic           [                  1:0] i_c1_beyond,      // c1 op adds beyond the window
+    output book_t o_query_book,
+    input summary_t [1:0] i_query_summary,  // per side, ops before c1
+    input logic [1:0] i_c1_add,  // c1 op adds to the query book
+    input block_index_t i_c1_block,
+    input logic [1:0] i_c1_beyond,  // c1 op adds beyond the window
     // BEYOND COUNTS
-    input  logic                                   i_beyond_valid,   // op classified in c1
-    input  book_t                                  i_beyond_book,
-    input  side_e                                  i_beyond_side,
-    input  logic signed    [                  1:0] i_beyond_delta,
-    input  logic                                   i_rb_beyond,      // walk counts an order
-    input  side_e                                  i_rb_side,
-    input  book_t                                  i_rb_book,
+    input logic i_beyond_valid,  // op classified in c1
+    input book_t i_beyond_book,
+    input side_e i_beyond_side,
+    input logic signed [1:0] i_beyond_delta,
+    input logic i_rb_beyond,  // walk counts an order
+    input side_e i_rb_side,
+    input book_t i_rb_book,
     // ACTIVE SLIDE
-    input  logic                                   i_activate,
-    input  book_t                                  i_activate_book,
-    input  logic                                   i_complete,
-    input  book_t                                  i_complete_book,
-    input  logic           [                  1:0] i_side_done,      // of the active slide
-    input  logic                                   i_active,
-    input  book_t                                  i_active_book,
-    input  summary_t       [1:0][NUM_BOOKS-1:0]    i_summary,
-    output logic                                   o_next_valid,     // oldest slide not started
-    output book_t                                  o_next_book,
+    input logic i_activate,
+    input book_t i_activate_book,
+    input logic i_complete,
+    input book_t i_complete_book,
+    input logic [1:0] i_side_done,  // of the active slide
+    input logic i_active,
+    input book_t i_active_book,
+    input summary_t [1:0][NUM_BOOKS-1:0] i_summary,
+    output logic o_next_valid,  // oldest slide not started
+    output book_t o_next_book,
     // PER-BOOK STATE
-    output base_t          [        NUM_BOOKS-1:0] o_base,
-    output book_vec_t                              o_pending,
-    output enter_t         [        NUM_BOOKS-1:0] o_enter,
-    output base_t          [        NUM_BOOKS-1:0] o_enter_low,      // lowest entering price
-    output feed_t          [        NUM_BOOKS-1:0] o_feed,
-    output epoch_t         [        NUM_BOOKS-1:0] o_epoch,
-    output book_vec_t                              o_end,            // slides ended by a clear
+    output base_t [NUM_BOOKS-1:0] o_base,
+    output book_vec_t o_pending,
+    output enter_t [NUM_BOOKS-1:0] o_enter,
+    output base_t [NUM_BOOKS-1:0] o_enter_low,  // lowest entering price
+    output feed_t [NUM_BOOKS-1:0] o_feed,
+    output epoch_t [NUM_BOOKS-1:0] o_epoch,
+    output book_vec_t o_end,  // slides ended by a clear
     // DECISION, ONE CYCLE AFTER THE SLOT
-    output logic                                   o_decided,
-    output logic                                   o_accept,
-    output cmd_status_e                            o_status,
-    output block_clear_t                           o_block_clear,
-    output tick_t                                  o_summary_tick,   // a level outside the range
-    output cnt_evt_t                               o_cnt,
-    output cmd_done_t                              o_cmd_done,
-    output logic           [1:0][NUM_BOOKS-1:0]    o_window
+    output logic o_decided,
+    output logic o_accept,
+    output cmd_status_e o_status,
+    output block_clear_t o_block_clear,
+    output tick_t o_summary_tick,  // a level outside the range
+    output cnt_evt_t o_cnt,
+    output cmd_done_t o_cmd_done,
+    output logic [1:0][NUM_BOOKS-1:0] o_window
 );
 
   localparam int SBLK_W = SHIFT_W - LEAF_W;  // signed shift in leaf words
@@ -90,26 +90,26 @@ module qlb_ladder_slide
   end
 
   // SLIDE CHECK
-  base_t     [NUM_BOOKS-1:0] base_r;
-  book_vec_t                 pending_r;
-  count_t    [NUM_BOOKS-1:0][1:0] beyond_r;
+  base_t         [NUM_BOOKS-1:0]      base_r;
+  book_vec_t                          pending_r;
+  count_t        [NUM_BOOKS-1:0][1:0] beyond_r;
 
-  shift_blocks_t shift_blocks;
-  logic          shift_up;
-  block_index_t  blocks;
-  logic          arg_bad;
-  wide_t         new_base;
-  block_index_t  base_index;
-  block_index_t  low_index;
-  summary_t      leave_mask;
-  summary_t      bid_summary;
-  summary_t      ask_summary;
-  logic          best_bad;
-  logic [1:0]    build;
-  count_t        bid_beyond;
-  count_t        ask_beyond;
-  logic          accept;
-  cmd_status_e   status;
+  shift_blocks_t                      shift_blocks;
+  logic                               shift_up;
+  block_index_t                       blocks;
+  logic                               arg_bad;
+  wide_t                              new_base;
+  block_index_t                       base_index;
+  block_index_t                       low_index;
+  summary_t                           leave_mask;
+  summary_t                           bid_summary;
+  summary_t                           ask_summary;
+  logic                               best_bad;
+  logic          [          1:0]      build;
+  count_t                             bid_beyond;
+  count_t                             ask_beyond;
+  logic                               accept;
+  cmd_status_e                        status;
 
   assign o_query_book = bcmd.book;
   assign shift_blocks = shift_blocks_t'(bcmd.shift >>> LEAF_W);
@@ -172,13 +172,13 @@ module qlb_ladder_slide
 
   // PER-BOOK STATE
   // A slide accepted in the slot of a clear of its own book ends at once.
-  book_vec_t                  started_r;
-  enter_t    [NUM_BOOKS-1:0]  enter_r;
-  base_t     [NUM_BOOKS-1:0]  enter_low_r;
-  feed_t     [NUM_BOOKS-1:0]  feed_r;
-  epoch_t    [NUM_BOOKS-1:0]  epoch_r;
-  book_vec_t [NUM_BOOKS-1:0]  older_r;  // older_r[i][j]: slide i accepted before slide j
-  book_vec_t                  pending_nxt;
+  book_vec_t                 started_r;
+  enter_t    [NUM_BOOKS-1:0] enter_r;
+  base_t     [NUM_BOOKS-1:0] enter_low_r;
+  feed_t     [NUM_BOOKS-1:0] feed_r;
+  epoch_t    [NUM_BOOKS-1:0] epoch_r;
+  book_vec_t [NUM_BOOKS-1:0] older_r;  // older_r[i][j]: slide i accepted before slide j
+  book_vec_t                 pending_nxt;
 
   always_comb begin
     pending_nxt = pending_r;
@@ -218,13 +218,13 @@ module qlb_ladder_slide
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      enter_r[bcmd.book].low    <= low_index;
+      enter_r[bcmd.book].low <= low_index;
       enter_r[bcmd.book].blocks <= blocks;
-      enter_r[bcmd.book].build  <= build;
+      enter_r[bcmd.book].build <= build;
       enter_low_r[bcmd.book]    <= shift_up ? base_r[bcmd.book] + base_t'(SUMMARY_BITS)
                                             : new_base[BASE_W-1:0];
-      feed_r[bcmd.book]         <= i_meta.feed;
-      epoch_r[bcmd.book]        <= bcmd.epoch;
+      feed_r[bcmd.book] <= i_meta.feed;
+      epoch_r[bcmd.book] <= bcmd.epoch;
     end
   end
 
@@ -243,15 +243,15 @@ module qlb_ladder_slide
   book_vec_t oldest;
 
   always_comb begin
-    waiting      = pending_r & ~started_r;
-    o_next_book  = '0;
+    waiting     = pending_r & ~started_r;
+    o_next_book = '0;
     for (int i = 0; i < NUM_BOOKS; i++) begin
       logic behind;
       behind = 1'b0;
       for (int j = 0; j < NUM_BOOKS; j++) begin
         behind = behind || (waiting[j] && older_r[j][i]);
       end
-      oldest[i] = waiting[i] && !behind;
+      oldest[i]   = waiting[i] && !behind;
       o_next_book = o_next_book | (oldest[i] ? book_t'(i) : '0);
     end
     o_next_valid = (oldest != '0);
@@ -315,19 +315,19 @@ module qlb_ladder_slide
     summary_tick_r <= {low_index + blocks, LEAF_W'(0)};
   end
 
-  assign o_decided            = decided_r;
-  assign o_accept             = accept_r;
-  assign o_status             = status_r;
-  assign o_block_clear.valid  = accept_r;
-  assign o_block_clear.book   = book_r;
-  assign o_block_clear.mask   = mask_r;
-  assign o_summary_tick       = summary_tick_r;
-  assign o_cnt.valid          = decided_r && !accept_r;
-  assign o_cnt.code           = CNT_CMD_REJ;
-  assign o_cnt.index          = 4'(book_r);
-  assign o_cmd_done.valid     = decided_r;
-  assign o_cmd_done.tag       = tag_r;
-  assign o_cmd_done.status    = status_r;
+  assign o_decided           = decided_r;
+  assign o_accept            = accept_r;
+  assign o_status            = status_r;
+  assign o_block_clear.valid = accept_r;
+  assign o_block_clear.book  = book_r;
+  assign o_block_clear.mask  = mask_r;
+  assign o_summary_tick      = summary_tick_r;
+  assign o_cnt.valid         = decided_r && !accept_r;
+  assign o_cnt.code          = CNT_CMD_REJ;
+  assign o_cnt.index         = 4'(book_r);
+  assign o_cmd_done.valid    = decided_r;
+  assign o_cmd_done.tag      = tag_r;
+  assign o_cmd_done.status   = status_r;
 
   // WINDOW FLAGS
   // A built side waits while its best may lie in a quiet level: the market
@@ -338,16 +338,16 @@ module qlb_ladder_slide
   // exactly the ops up to that slot. The next slot's slide or clear can be in
   // pending_r by then, so the flags read the slide state two cycles late.
   // The decision registers give the first cycle of the delay.
-  logic                                 up_d1_r;
-  logic                                 flag_valid_r;
-  book_t                                flag_book_r;
-  logic                                 flag_up_r;
-  summary_t                             flag_mask_r;
-  logic     [1:0][NUM_BOOKS-1:0]        armed;         // pending and built, side not done
-  logic     [1:0][1:0][NUM_BOOKS-1:0]   armed_r;       // one and two cycles ago
-  logic     [NUM_BOOKS-1:0]             up_r;          // the slide moves the window up
-  summary_t [NUM_BOOKS-1:0]             enter_mask_r;
-  logic     [1:0][NUM_BOOKS-1:0]        window_r;
+  logic up_d1_r;
+  logic flag_valid_r;
+  book_t flag_book_r;
+  logic flag_up_r;
+  summary_t flag_mask_r;
+  logic [1:0][NUM_BOOKS-1:0] armed;  // pending and built, side not done
+  logic [1:0][1:0][NUM_BOOKS-1:0] armed_r;  // one and two cycles ago
+  logic [NUM_BOOKS-1:0] up_r;  // the slide moves the window up
+  summary_t [NUM_BOOKS-1:0] enter_mask_r;
+  logic [1:0][NUM_BOOKS-1:0] window_r;
 
   always_comb begin
     for (int b = 0; b < NUM_BOOKS; b++) begin
@@ -409,8 +409,7 @@ module qlb_ladder_slide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_complete |-> started_r[i_complete_book]);
   a_one_oldest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (waiting != '0) |-> o_next_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (waiting != '0) |-> o_next_valid)
   else $error("qlb_ladder_slide: waiting slides with no oldest");
   a_oldest_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(oldest))

@@ -5,6 +5,15 @@
 #define QLB_REG_ID                0x000u /* RO */
 #define QLB_ID_VALUE              0x514C4231u
 
+#define QLB_REG_VERSION           0x03Cu /* RO, release of the block */
+#define QLB_VERSION_PATCH_SHIFT   0
+#define QLB_VERSION_PATCH_MASK    0x000000FFu
+#define QLB_VERSION_MINOR_SHIFT   8
+#define QLB_VERSION_MINOR_MASK    0x0000FF00u
+#define QLB_VERSION_MAJOR_SHIFT   16
+#define QLB_VERSION_MAJOR_MASK    0xFFFF0000u
+#define QLB_VERSION_VALUE         0x00010000u /* 1.0.0 */
+
 #define QLB_REG_SIZE0             0x004u /* RO */
 #define QLB_SIZE0_BOOKS_SHIFT     0
 #define QLB_SIZE0_BOOKS_MASK      0x000000FFu
