@@ -15,11 +15,12 @@ build.
 Clock and reset
 ---------------
 
-The block has one clock, ``i_clk``, and one synchronous active-low reset,
-``i_rst_n``. Every output is defined from the first clock edge with reset
-asserted. After reset is released the order table is swept empty, which takes
-one cycle for each set of one half (8,192 cycles), and ``o_ev_tready`` stays
-low until the sweep is done. ``STATUS.INIT_DONE`` shows the same.
+The block has one clock, ``i_clk``, timed for 450 MHz, and one synchronous
+active-low reset, ``i_rst_n``. Every output is defined from the first clock
+edge with reset asserted. After reset is released the order table is swept
+empty, which takes one cycle for each set of one half (8,192 cycles), and
+``o_ev_tready`` stays low until the sweep is done. ``STATUS.INIT_DONE`` shows
+the same.
 
 Ports
 -----
@@ -96,15 +97,16 @@ clear-book  4     remove every order of the book and clear its stale flag
 ==========  ====  ===============================================================
 
 Codes 5 to 7 pass the sequence check, are counted as BAD_TYPE on the feed and
-are dropped before the subscription match, so they never count as UNSUB. The fields that
-an event type does not use are ignored. The side of a modify, delete or
-execute is taken from the live order, not from the beat.
+are dropped before the subscription match, so they never count as UNSUB. The
+fields that an event type does not use are ignored. The side of a modify,
+delete or execute is taken from the live order, not from the beat.
 
 The input accepts one beat a cycle into a 16-beat FIFO and issues one event
 every 2 cycles into the book pipeline. At a sustained rate of one event every
 2 cycles ``o_ev_tready`` stays high. Bursts of up to 16 back-to-back beats are
 absorbed. It falls only while the FIFO is full, which needs a sustained rate
-above one event every 2 cycles or backpressure on an output.
+above one event every 2 cycles, backpressure on an output, or slots left empty
+by the slide guard (see Window slides).
 
 Processing an event
 -------------------
@@ -181,10 +183,7 @@ execute           above live: removed, level -live, -1 order    QTY
 clear-book        all orders of the book removed, levels empty  no, stale cleared
 ================  ============================================  =====================
 
-The checks are made in the order listed for each type. Back-to-back events on
-one order, or on orders of one set, see each other's results exactly as if each
-event completed before the next one started. Double deletes therefore count as
-UNKNOWN, and two adds to one set never take the same way.
+The checks are made in the order listed for each type.
 
 Ladder and window
 -----------------
@@ -201,13 +200,15 @@ Window slides
 
 A slide moves a book's window by a signed shift ``d`` (BCMD_SHIFT), a multiple
 of 64 with ``0 < |d| < 4096``. It is checked in its slot in this order and
-refused with the first status that applies: UNBOUND, SLIDE_ARG (also when
-``base + d`` is negative or ``base + d + 4096`` exceeds 2^32), SLIDE_BUSY, then
-SLIDE_BEST. SLIDE_BEST applies when a non-empty side's best would lie outside
-the new window, which for ``d > 0`` means any ask below ``base + d`` or every
-bid below it, and for ``d < 0`` any bid at or above ``base + d + 4096`` or every
-ask at or above it. Only the levels inside the current window count for this
-check. A refused slide changes nothing.
+refused with the first status that applies: UNBOUND, SLIDE_ARG, SLIDE_BUSY,
+then SLIDE_BEST. SLIDE_ARG applies when ``d`` is outside that range, or when
+``base + d`` is negative or ``base + d + 4096`` exceeds 2^32. SLIDE_BUSY
+applies while the book has a slide in progress. SLIDE_BEST applies when a
+non-empty side's best would lie outside the new window, which for ``d > 0``
+means any ask below ``base + d`` or every bid below it, and for ``d < 0`` any
+bid at or above ``base + d + 4096`` or every ask at or above it. Only the
+levels inside the current window count for this check. A refused slide changes
+nothing.
 
 An accepted slide takes effect at once, before its slot's event. The leaving
 range (in the old window and not the new) is emptied without level records,
@@ -270,12 +271,12 @@ price      31:0      price of the level in ticks
 quantity   80:32     live quantity of the level after the event
 orders     97:81     live orders of the level after the event
 side       98        0 bid, 1 ask
-kind       103:100   0 none, 1 level, 2 clear, 3 command, 4 snapshot, 5 slide done
+kind       103:100   0 none, 1 level, 2 clear, 3 command, 4 snapshot, 5 completion
 tag        111:104   command tag (command records)
 status     115:112   command status (command records)
 =========  ========  =============================================================
 
-Unused and reserved bits are zero.
+Unused and reserved bits of the level and delta beats are zero.
 
 ===========  =========  ==========================================================
 TUSER        Bits       Meaning
@@ -315,8 +316,8 @@ Beats are made per slot, in slot order:
 A level record holds the state of the level after the slot's operation on it,
 and a level that empties is reported with quantity 0 and 0 orders. Slots
 dropped before the book (old sequence, unbound instrument, bad type) give no
-beat. When a slot gives both beats the command beat comes first, and both carry
-the flags and bests of their book after the whole slot.
+beat. When a slot gives both beats, both carry the flags and bests of their
+book after the whole slot.
 
 Deltas
 ------
@@ -374,7 +375,9 @@ A strike is dirty for a new ln S when any of these hold:
   ``ln S < lo``.
 
 A strike that has never returned a result since it was added is at no rail.
-On a new ln S of a book, every dirty strike of the book's chain is computed.
+On a new ln S of a book, every dirty strike of the book's chain is computed. A
+mid that returns after the book had none gives a new ln S, even at its old
+value.
 A bank swap, a strike add or the book's stale flag clearing also marks strikes
 dirty regardless of window: the whole chain for a swap or a clear, and the
 added strikes for an add. Nothing is computed for a stale book or a book
@@ -382,15 +385,10 @@ without a mid. Its dirty strikes wait and are computed once it is neither.
 
 A computed result is emitted if its call delta differs from the last one
 emitted for the strike, or if the strike has emitted nothing since it was
-added. A new ln S that arrives while a refresh is running restarts it at the
-new value, so every strike of the chain is computed again at the new value if
-it is dirty for it. A command or a stale clear that arrives while a refresh
-of its book is running restarts it in the same way with the command's stamp, so
-a strike that was waiting for the older stamp can leave with the newer one. A
-strike's emitted stamps strictly increase while its book stays bound to one
-feed and the accepted sequences of that feed rise, and after the last change
-every emitted delta equals the value computed from the last ln S and the
-active bank. A RESYNC that sets the feed's sequence back, or a book bound
+added. A strike's emitted stamps strictly increase while its book stays bound
+to one feed and the accepted sequences of that feed rise, and after the last
+change every emitted delta equals the value computed from the last ln S and
+the active bank. A RESYNC that sets the feed's sequence back, or a book bound
 again to another feed, can give a strike a stamp at or below its last one.
 
 A refresh starts in the cycle after the scheduler applies the slot token that
@@ -431,9 +429,9 @@ generation   75:68     generation of the bank the parameters came from
 bank         76        bank the parameters came from
 ===========  ========  ==========================================================
 
-A beat is sent only if at least one lane is valid. The stamp of a refresh is
-the sequence of the accepted event in whose slot the new ln S, the command or
-the stale clear arrived.
+A beat is sent only if at least one lane is valid, and a lane that is not
+valid is zero. The stamp of a refresh is the sequence of the accepted event in
+whose slot the new ln S, the command or the stale clear arrived.
 
 Latency and throughput
 ----------------------
@@ -475,21 +473,19 @@ Commands
 --------
 
 Commands are queued through registers and take effect at a named feed
-sequence or, when immediate, with the next accepted event of their feed.
+sequence or, when immediate, with the next accepted event of their feed. A
+push is answered when the command is queued or refused, and a refused push
+leaves nothing queued.
 
-An immediate command is taken by the first accepted event of its feed that
-reaches the command's FIFO after the push. That can be an event whose beat was
-accepted before the push and is still in the book pipeline. A host that needs
-a command applied after a given event names a later sequence, or pushes the
-command at least 40 cycles after that event's beat while the outputs are not
-backpressured.
-
-Book commands wait in a 4-entry FIFO per feed. The head is applied in the slot
-of the first accepted event of its feed whose sequence is at least the
-command's (any accepted event of the feed, if immediate), just before that
-event. A push is refused with SLVERR when the FIFO is full or when a named
-command's sequence is not above that of the last named command pushed for its
-feed since reset.
+Book commands wait in a 4-entry FIFO per feed. Every event beat is marked at
+the port with the book-command pushes made before it, so a book command acts
+only on beats taken after its push. A beat counts as taken after the push from
+the cycle in which the push's write response is valid. The head is applied in
+the slot of the first accepted event of its feed that was taken after the push
+and whose sequence is at least the command's (any such event, if immediate),
+just before that event. A push is refused with SLVERR when the FIFO is full or
+when a named command's sequence is not above that of the last named command
+pushed for its feed since reset.
 
 ==============  ====  =====================================================  =================
 Command         Kind  Effect                                                 Refused when
@@ -505,30 +501,36 @@ stale clear     3     clear the book's stale flag                            boo
                                                                              the feed (UNBOUND)
 ==============  ====  =====================================================  =================
 
-A refused book command is counted (CMD_REJ) on its book and reported with its
-status in its command record.
+A refused book command is counted (CMD_REJ) on its book. Every applied or
+refused book command is reported with its status in its command record and in
+BCMD_DONE.
 
 ==========  ====  ==============================================================
 Status      Code  Meaning
 ==========  ====  ==============================================================
 OK          0     applied
-BOUND       1     add instrument: book bound, or (feed, instrument) bound elsewhere
-UNBOUND     2     book not bound to the command's feed
-SLIDE_BEST  3     slide would move a best out of the window
-SLIDE_BUSY  4     the book already has a slide in progress
-SLIDE_ARG   5     slide shift is 0, not a multiple of 64, at least 4,096 in size,
-                  or would move the window outside prices 0 to 2^32 - 1
-OWNER       6     strike block owned by another book
+BOUND       1     add instrument refused, book or pair already bound
+UNBOUND     2     refused, book not bound to the command's feed
+SLIDE_BEST  3     slide refused, a best would leave the window
+SLIDE_BUSY  4     slide refused, the book has a slide in progress
+SLIDE_ARG   5     slide refused, shift out of range
+OWNER       6     strike add refused, block owned by another book
+ORDER       7     never reported, a push out of sequence order gets SLVERR instead
+FULL        8     never reported, a push to a full FIFO gets SLVERR instead
 ==========  ====  ==============================================================
 
 Sched commands wait in an 8-entry FIFO per feed and are applied by the slot
-token of the first accepted event of their feed whose sequence is at least the
-command's (the next accepted event, if immediate). One sched command is applied
-per accepted event, so commands that name one sequence are applied in the slots
-of consecutive events. The command and that event's own mid change are served
-as one refresh, stamped with that event's sequence. A push is refused with
-SLVERR when the FIFO is full or when a named command's sequence is below that
-of the last named command pushed for its feed.
+token of the first accepted event of their feed that reaches the scheduler
+after the push and whose sequence is at least the command's (the next such
+event, if immediate). Sched commands carry no push mark, so that event can be
+one whose beat was accepted before the push and is still in the book pipeline.
+A host that needs a sched command applied after a given event names a later
+sequence, or pushes the command at least 40 cycles after that event's beat
+while the outputs are not backpressured. One sched command is applied per
+accepted event, so commands that name one sequence are applied in the slots of
+consecutive events. A push is refused with SLVERR when the FIFO is full or
+when a named command's sequence is below that of the last named command pushed
+for its feed.
 
 =============  ====  =====================================================  =================
 Command        Kind  Effect                                                 Refused when
@@ -537,17 +539,20 @@ bank swap      0     flip the book's active bank, generation + 1 mod 256,   neve
                      mark the whole chain dirty
 add strike     1     strike joins the book's chain, block claimed if free,  block owned by
                      marked dirty, emits its first result in any case       another book
-remove strike  2     strike leaves its chain, in-flight results dropped     never
+remove strike  2     strike leaves its chain                                never
 add block      3     add strike for each strike of SCMD_MASK in the block   block owned by
                                                                             another book
 remove block   4     remove every strike of the block and free the block    never
 =============  ====  =====================================================  =================
 
-A strike that is added while already in a chain is removed and added again.
-A sched command must name the feed its book is bound to, because its stamp
-comes from that feed's sequence. A command naming another feed can give the
-book's deltas a stamp that does not increase.
-A refused sched command is counted (CMD_REJ) on its book.
+Kinds 5 to 7 are reserved and must not be pushed. The block applies them as
+no operation and reports them with status OK. A strike that is added while
+already in a chain is removed and added again. A removal acts on the strike or
+block whichever book holds it. A sched command must name the feed its book is
+bound to, because its stamp comes from that feed's sequence. A command naming
+another feed can give the book's deltas a stamp that does not increase. A
+refused sched command is counted (CMD_REJ) on its book, and every applied or
+refused sched command is reported with its status in SCMD_DONE.
 
 Parameter writes
 ----------------
@@ -555,80 +560,90 @@ Parameter writes
 The host stages a strike's parameters and window in PRM registers and writes
 PRM_WRITE. A write to a strike's bank is refused with SLVERR when the strike is
 in a chain and the bank is the active bank of its book. Writes go to the
-shadow bank while trading and take effect at the next bank swap. A write that
-meets an in-flight computation reading the same strike and bank waits until
-that computation has read its parameters, so no result mixes parameters of two
-writes.
+shadow bank while trading and take effect at the next bank swap. The write
+response is given once the write has been made or refused.
 
 Registers
 ---------
 
-All registers are 32 bits. Reads of unmapped addresses return 0 and writes to
-them are ignored, both with OKAY. Byte lanes whose write strobe is low are
-ignored, on write-only registers too. Reserved bits read as 0. The block takes one
-write and one read at a time, and the write address and data may arrive in
-either order.
+All registers are 32 bits. Addresses are byte addresses of words, and
+AWADDR[1:0] and ARADDR[1:0] are ignored. The port has no AWPROT or ARPROT.
+Reads of unmapped addresses return 0 and writes to them or to read-only
+registers are ignored, both with OKAY. Byte lanes whose write strobe is low are
+ignored, on write-only registers too. Reserved bits and write-only registers
+read as 0. The block takes one write and one read at a time, and the write
+address and data may arrive in either order. Only BCMD_PUSH, SCMD_PUSH and
+PRM_WRITE can be answered with SLVERR (see Commands and Parameter writes).
+Reads are always answered with OKAY.
 
-=========  ================  ======  =================================================
-Offset     Name              Access  Fields
-=========  ================  ======  =================================================
-0x000      ID                RO      0x514C4231
-0x004      SIZE0             RO      [7:0] books, [15:8] feeds, [23:16] lanes
-0x008      SIZE1             RO      [15:0] strikes, [31:16] ticks
-0x00C      CTRL              WO      [3:0] RESYNC per feed, [8] COUNTER_CLEAR
-0x010      STATUS            RO      [0] INIT_DONE, [7:4] book FIFO empty per feed,
-                                     [11:8] sched FIFO empty per feed
-0x014      IRQ_STATUS        RW1C    see below
-0x018      IRQ_ENABLE        RW      same bits as IRQ_STATUS
-0x01C      STALE             RO      [15:0] stale flag per book
-0x020      BOUND             RO      [15:0] book bound to an instrument
-0x024      BCMD_DONE         RO      last applied book command: [7:0] tag,
-                                     [11:8] status, [31] one applied since reset
-0x028      SCMD_DONE         RO      last applied sched command, same fields
-0x02C      SLIDE_STATUS      RO      [15:0] slide in progress per book, [16] walk
-                                     active, [23:20] book being built, or the
-                                     last one built while no slide is
-0x030      GUARD             RW      [7:0] slots without a free ladder cycle before a
-                                     slot is left empty, reset 16, 0 means 256
-0x034      SLIDE_CNT         RO      slides completed
-0x038      GUARD_CNT         RO      slots left empty by the guard
-0x03C      VERSION           RO      [7:0] patch, [15:8] minor, [31:16] major;
-                                     0x00010000 for release 1.0.0
-0x040      BCMD_SEQ_LO       RW      sequence [31:0]
-0x044      BCMD_SEQ_HI       RW      sequence [63:32]
-0x048      BCMD_INSTR        RW      instrument
-0x04C      BCMD_BASE         RW      window base
-0x050      BCMD_SHIFT        RW      [12:0] signed shift in ticks
-0x054      BCMD_PUSH         WO      [1:0] kind, [2] immediate, [5:4] feed,
-                                     [11:8] book, [23:16] tag
-0x060      SCMD_SEQ_LO       RW      sequence [31:0]
-0x064      SCMD_SEQ_HI       RW      sequence [63:32]
-0x068      SCMD_TARGET       RW      [11:0] strike, or block for block kinds
-0x06C      SCMD_MASK         RW      [15:0] strikes of the block
-0x070      SCMD_PUSH         WO      [2:0] kind, [3] immediate, [5:4] feed,
-                                     [11:8] book, [23:16] tag
-0x080      PRM_STRIKE        RW      [11:0] strike, [16] bank
-0x084      PRM_LNK           RW      ln K
-0x088      PRM_INV           RW      [17:0] mantissa, [29:24] shift
-0x08C      PRM_C             RW      c
-0x090      PRM_WLO           RW      window lo
-0x094      PRM_WHI           RW      window hi
-0x098      PRM_WRITE         WO      [0] write parameters, [1] write window
-0x09C      PRM_STATE         RO      for PRM_STRIKE: [0] in a chain, [1] block owned,
-                                     [7:4] owner book, [8] owner's active bank
-0x100+4b   BOOK_STATE        RO      book b: [7:0] generation, [8] active bank,
-                                     [9] bound, [10] stale, [13:12] feed
-0x200+16f  FEED_CNT          RO      feed f: +0 GAP, +4 OLD, +8 UNSUB, +12 BAD_TYPE
-0x400+32b  BOOK_CNT          RO      book b: +0 UNKNOWN, +4 DUP_ADD, +8 FULL, +12 QTY,
-                                     +16 CMD_REJ
-=========  ================  ======  =================================================
+The reset column gives the value read right after reset in the full-size build.
+The C header ``sw/include/qlb_regs.h`` gives every offset, field and value of
+this table.
+
+=========  ================  ======  ==========  =================================================
+Offset     Name              Access  Reset       Fields
+=========  ================  ======  ==========  =================================================
+0x000      ID                RO      0x514C4231  "QLB1" in ASCII
+0x004      SIZE0             RO      0x00020410  [7:0] books, [15:8] feeds, [23:16] lanes
+0x008      SIZE1             RO      0x10001000  [15:0] strikes, [31:16] ticks
+0x00C      CTRL              WO      none        [3:0] RESYNC per feed, [8] COUNTER_CLEAR
+0x010      STATUS            RO      0x00000FF0  [0] INIT_DONE, [7:4] book FIFO empty per feed,
+                                                 [11:8] sched FIFO empty per feed
+0x014      IRQ_STATUS        RW1C    0x00000000  [8:0] one bit per source, see below
+0x018      IRQ_ENABLE        RW      0x00000000  [8:0] same bits as IRQ_STATUS
+0x01C      STALE             RO      0x00000000  [15:0] stale flag per book
+0x020      BOUND             RO      0x00000000  [15:0] book bound to an instrument
+0x024      BCMD_DONE         RO      0x00000000  last book command applied or refused: [7:0] tag,
+                                                 [11:8] status, [31] one reported since reset
+0x028      SCMD_DONE         RO      0x00000000  last sched command applied or refused, same fields
+0x02C      SLIDE_STATUS      RO      0x00000000  [15:0] slide in progress per book, [16] walk
+                                                 active, [23:20] book of the walk, or of the last
+                                                 walk while none is active
+0x030      GUARD             RW      0x00000010  [7:0] slots without a free ladder cycle before a
+                                                 slot is left empty, 0 means 256
+0x034      SLIDE_CNT         RO      0x00000000  slides completed
+0x038      GUARD_CNT         RO      0x00000000  slots left empty by the guard
+0x03C      VERSION           RO      0x00010000  release: [7:0] patch, [15:8] minor, [31:16] major
+0x040      BCMD_SEQ_LO       RW      0x00000000  sequence [31:0]
+0x044      BCMD_SEQ_HI       RW      0x00000000  sequence [63:32]
+0x048      BCMD_INSTR        RW      0x00000000  instrument
+0x04C      BCMD_BASE         RW      0x00000000  window base
+0x050      BCMD_SHIFT        RW      0x00000000  [12:0] signed shift in ticks
+0x054      BCMD_PUSH         WO      none        [1:0] kind, [2] immediate, [5:4] feed,
+                                                 [11:8] book, [23:16] tag
+0x060      SCMD_SEQ_LO       RW      0x00000000  sequence [31:0]
+0x064      SCMD_SEQ_HI       RW      0x00000000  sequence [63:32]
+0x068      SCMD_TARGET       RW      0x00000000  [11:0] strike, or block (strike / 16) for block
+                                                 kinds
+0x06C      SCMD_MASK         RW      0x00000000  [15:0] strikes of the block
+0x070      SCMD_PUSH         WO      none        [2:0] kind, [3] immediate, [5:4] feed,
+                                                 [11:8] book, [23:16] tag
+0x080      PRM_STRIKE        RW      0x00000000  [11:0] strike, [16] bank
+0x084      PRM_LNK           RW      0x00000000  ln K
+0x088      PRM_INV           RW      0x00000000  [17:0] mantissa, [29:24] shift
+0x08C      PRM_C             RW      0x00000000  c
+0x090      PRM_WLO           RW      0x00000000  window lo
+0x094      PRM_WHI           RW      0x00000000  window hi
+0x098      PRM_WRITE         WO      none        [0] write parameters, [1] write window
+0x09C      PRM_STATE         RO      0x00000000  for PRM_STRIKE: [0] in a chain, [1] block owned,
+                                                 [7:4] owner book, [8] owner's active bank
+0x100+4b   BOOK_STATE        RO      0x00000000  book b: [7:0] generation, [8] active bank,
+                                                 [9] bound, [10] stale, [13:12] feed
+0x200+16f  FEED_CNT          RO      0x00000000  feed f: +0 GAP, +4 OLD, +8 UNSUB, +12 BAD_TYPE
+0x400+32b  BOOK_CNT          RO      0x00000000  book b: +0 UNKNOWN, +4 DUP_ADD, +8 FULL, +12 QTY,
+                                                 +16 CMD_REJ
+=========  ================  ======  ==========  =================================================
+
+PRM_STATE bits [7:4] and [8] are defined only while bit [1] is set. Books past
+those of the build read as 0 in BOOK_STATE and BOOK_CNT.
 
 Counters are 32 bits, saturate at 0xFFFFFFFF and clear on CTRL.COUNTER_CLEAR.
-A count and a clear in the same cycle leave the counter at 0. CTRL bits are
-pulses and read as 0. RESYNC makes the next event of the feed set a new
-baseline. BCMD_DONE holds the command of the latest slot that carried a book
-command, a slide included, even though a slide is reported only once the ladder
-has decided it.
+CTRL bits are pulses. RESYNC makes the first beat of the feed that is taken at
+the port from the cycle in which the CTRL write's response is valid set a new
+baseline. Beats of the feed taken before then are checked against the old
+expected sequence. BCMD_DONE holds the command of the latest slot that carried
+a book command, a slide included, even though a slide is reported only once
+the ladder has decided it.
 
 =====  ============  ================================================
 Bit    IRQ source    Set when
@@ -641,32 +656,48 @@ Bit    IRQ source    Set when
 5      CMD_REJECT    a book or sched command is refused when applied
 6      BCMD_DONE     a book command is applied or refused
 7      SCMD_DONE     a sched command is applied or refused
-8      SLIDE_DONE    a slide's completion record is sent
+8      SLIDE_DONE    a slide's completion record is made, which can be
+                     before it leaves the level port
 =====  ============  ================================================
 
-A source that sets a bit in the same cycle that the host clears it leaves the
-bit set. ``o_irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)``.
+``o_irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)``. SLIDE_CNT counts with SLIDE_DONE.
 
 Requests that meet
 ------------------
 
-=============================================  ====================================
+=============================================  ==================================================
 Case                                           Outcome
-=============================================  ====================================
-two events on one order, back to back          the second sees the first's result
+=============================================  ==================================================
+events on one order, or on orders of one set,  each sees the results of the ones before it, as
+back to back                                   if each completed before the next started, so a
+                                               double delete counts UNKNOWN
 two adds to one set in flight                  different ways, or the CAM
-modify moving an order across the best while   best after the slot is exact, both
-a delete empties the old best                  level records reported
-a level emptied and refilled in one slot       one record per operation, in order
-book command and event in one slot             command first
+modify moving an order across the best while   best after the slot is exact, both level records
+a delete empties the old best                  reported
+a level emptied by one event and refilled by   one record per event, in order, the first with
+the next                                       quantity 0 and 0 orders
+book command and event in one slot             the command is applied first, and its beat
+                                               comes before the event beat
 clear-book and an in-flight add of the book    the add lands before the clear
-new ln S during a refresh                      restart at the new value
+new ln S during a refresh                      the refresh restarts at the new value, and every
+                                               strike of the chain that is dirty for it is
+                                               computed again
+sched command or stale clear during a refresh  the refresh restarts with the command's stamp, so
+of its book                                    a strike waiting for the older stamp can leave
+                                               with the newer one
 sched command and mid change in one slot       one refresh, the event's stamp
-sched command during a refresh of its book     restart with the command's stamp
 strike added in the slot of a mid change       computed with that mid, emitted
 strike removed with a result in flight         the result is dropped
-host parameter write and a bank swap           the host must wait for SCMD_DONE
-                                               before writing the new shadow bank
-host counter clear and a count                 counter reads 0
-host IRQ clear and a new source                bit stays set
-=============================================  ====================================
+host parameter write and a computation         the write waits until the computation has read
+reading the same strike and bank               its parameters, so no result mixes two writes
+host parameter write and a sched command in    the write is checked against the chains and
+one cycle                                      active banks before the command, so a write to
+                                               the bank that a swap frees is refused until
+                                               SCMD_DONE shows the swap
+command push and the head leaving a full FIFO  the push is refused with SLVERR
+in one cycle
+host read and write of one register at once    the read returns the value before or after the
+                                               write
+host counter clear and a count in one cycle    the counter reads 0
+host IRQ clear and a new source in one cycle   the bit stays set
+=============================================  ==================================================

@@ -3,7 +3,7 @@
 
 /* IDENTIFICATION AND SIZES */
 #define QLB_REG_ID                0x000u /* RO */
-#define QLB_ID_VALUE              0x514C4231u
+#define QLB_ID_VALUE              0x514C4231u /* "QLB1" */
 
 #define QLB_REG_VERSION           0x03Cu /* RO, release of the block */
 #define QLB_VERSION_PATCH_SHIFT   0
@@ -21,12 +21,14 @@
 #define QLB_SIZE0_FEEDS_MASK      0x0000FF00u
 #define QLB_SIZE0_LANES_SHIFT     16
 #define QLB_SIZE0_LANES_MASK      0x00FF0000u
+#define QLB_SIZE0_VALUE           0x00020410u /* full build */
 
 #define QLB_REG_SIZE1             0x008u /* RO */
 #define QLB_SIZE1_STRIKES_SHIFT   0
 #define QLB_SIZE1_STRIKES_MASK    0x0000FFFFu
 #define QLB_SIZE1_TICKS_SHIFT     16
 #define QLB_SIZE1_TICKS_MASK      0xFFFF0000u
+#define QLB_SIZE1_VALUE           0x10001000u /* full build */
 
 /* CONTROL AND STATUS */
 #define QLB_REG_CTRL              0x00Cu /* WO, bits are pulses, reads 0 */
@@ -43,6 +45,7 @@
 #define QLB_STATUS_BCMD_EMPTY_MASK   0x000000F0u
 #define QLB_STATUS_SCMD_EMPTY_SHIFT  8   /* sched-command FIFO empty, per feed */
 #define QLB_STATUS_SCMD_EMPTY_MASK   0x00000F00u
+#define QLB_STATUS_RESET             0x00000FF0u /* INIT_DONE rises after the reset sweep */
 
 /* INTERRUPTS */
 #define QLB_REG_IRQ_STATUS        0x014u /* RW1C */
@@ -66,21 +69,27 @@
 #define QLB_IRQ_SCMD_DONE         (1u << QLB_IRQ_SCMD_DONE_SHIFT)
 #define QLB_IRQ_SLIDE_DONE        (1u << QLB_IRQ_SLIDE_DONE_SHIFT)
 #define QLB_IRQ_ALL_MASK          0x000001FFu
+#define QLB_IRQ_STATUS_RESET      0x00000000u
+#define QLB_IRQ_ENABLE_RESET      0x00000000u
 
 /* BOOK STATUS */
 #define QLB_REG_STALE             0x01Cu /* RO, [15:0] stale flag per book */
 #define QLB_STALE_MASK            0x0000FFFFu
+#define QLB_STALE_RESET           0x00000000u
 #define QLB_REG_BOUND             0x020u /* RO, [15:0] book bound to an instrument */
 #define QLB_BOUND_MASK            0x0000FFFFu
+#define QLB_BOUND_RESET           0x00000000u
 
-/* Last applied command */
+/* Last command applied or refused */
 #define QLB_REG_BCMD_DONE         0x024u /* RO */
 #define QLB_REG_SCMD_DONE         0x028u /* RO */
+#define QLB_BCMD_DONE_RESET       0x00000000u
+#define QLB_SCMD_DONE_RESET       0x00000000u
 #define QLB_DONE_TAG_SHIFT        0
 #define QLB_DONE_TAG_MASK         0x000000FFu
 #define QLB_DONE_STATUS_SHIFT     8
 #define QLB_DONE_STATUS_MASK      0x00000F00u
-#define QLB_DONE_VALID_SHIFT      31 /* one applied since reset */
+#define QLB_DONE_VALID_SHIFT      31 /* one reported since reset */
 #define QLB_DONE_VALID            0x80000000u
 
 /* WINDOW SLIDES */
@@ -89,8 +98,9 @@
 #define QLB_SLIDE_STATUS_PENDING_MASK  0x0000FFFFu
 #define QLB_SLIDE_STATUS_WALKING_SHIFT 16 /* walk active */
 #define QLB_SLIDE_STATUS_WALKING       0x00010000u
-#define QLB_SLIDE_STATUS_BOOK_SHIFT    20 /* book being built */
+#define QLB_SLIDE_STATUS_BOOK_SHIFT    20 /* book of the walk, or of the last one */
 #define QLB_SLIDE_STATUS_BOOK_MASK     0x00F00000u
+#define QLB_SLIDE_STATUS_RESET         0x00000000u
 
 #define QLB_REG_GUARD             0x030u /* RW */
 #define QLB_GUARD_SLOTS_SHIFT     0      /* slots without a free ladder cycle, 0 means 256 */
@@ -98,7 +108,9 @@
 #define QLB_GUARD_RESET           16u
 
 #define QLB_REG_SLIDE_CNT         0x034u /* RO, slides completed */
+#define QLB_SLIDE_CNT_RESET       0x00000000u
 #define QLB_REG_GUARD_CNT         0x038u /* RO, slots left empty by the guard */
+#define QLB_GUARD_CNT_RESET       0x00000000u
 
 /* BOOK COMMANDS */
 #define QLB_REG_BCMD_SEQ_LO       0x040u /* RW, sequence [31:0] */
@@ -108,6 +120,11 @@
 #define QLB_REG_BCMD_SHIFT        0x050u /* RW, [12:0] signed shift in ticks */
 #define QLB_BCMD_SHIFT_SHIFT      0
 #define QLB_BCMD_SHIFT_MASK       0x00001FFFu
+#define QLB_BCMD_SEQ_LO_RESET     0x00000000u
+#define QLB_BCMD_SEQ_HI_RESET     0x00000000u
+#define QLB_BCMD_INSTR_RESET      0x00000000u
+#define QLB_BCMD_BASE_RESET       0x00000000u
+#define QLB_BCMD_SHIFT_RESET      0x00000000u
 
 #define QLB_REG_BCMD_PUSH         0x054u /* WO, SLVERR when refused */
 #define QLB_BCMD_PUSH_KIND_SHIFT  0
@@ -136,6 +153,10 @@
 #define QLB_REG_SCMD_MASK         0x06Cu /* RW, [15:0] strikes of the block */
 #define QLB_SCMD_MASK_SHIFT       0
 #define QLB_SCMD_MASK_MASK        0x0000FFFFu
+#define QLB_SCMD_SEQ_LO_RESET     0x00000000u
+#define QLB_SCMD_SEQ_HI_RESET     0x00000000u
+#define QLB_SCMD_TARGET_RESET     0x00000000u
+#define QLB_SCMD_MASK_RESET       0x00000000u
 
 #define QLB_REG_SCMD_PUSH         0x070u /* WO, SLVERR when refused */
 #define QLB_SCMD_PUSH_KIND_SHIFT  0
@@ -154,7 +175,7 @@
 #define QLB_SCMD_ADD_STRIKE       1u
 #define QLB_SCMD_REMOVE_STRIKE    2u
 #define QLB_SCMD_ADD_BLOCK        3u
-#define QLB_SCMD_REMOVE_BLOCK     4u
+#define QLB_SCMD_REMOVE_BLOCK     4u /* kinds 5 to 7 are reserved */
 
 /* Command status */
 #define QLB_CMD_ST_OK             0u
@@ -164,6 +185,8 @@
 #define QLB_CMD_ST_SLIDE_BUSY     4u /* the book already has a slide in progress */
 #define QLB_CMD_ST_SLIDE_ARG      5u /* slide shift out of range */
 #define QLB_CMD_ST_OWNER          6u /* strike block owned by another book */
+#define QLB_CMD_ST_ORDER          7u /* never reported, the push gets SLVERR */
+#define QLB_CMD_ST_FULL           8u /* never reported, the push gets SLVERR */
 
 /* STRIKE PARAMETERS */
 #define QLB_REG_PRM_STRIKE        0x080u /* RW */
@@ -180,6 +203,12 @@
 #define QLB_REG_PRM_C             0x08Cu /* RW, c, signed Q10.21 */
 #define QLB_REG_PRM_WLO           0x090u /* RW, window lo, signed Q5.26 */
 #define QLB_REG_PRM_WHI           0x094u /* RW, window hi, signed Q5.26 */
+#define QLB_PRM_STRIKE_RESET      0x00000000u
+#define QLB_PRM_LNK_RESET         0x00000000u
+#define QLB_PRM_INV_RESET         0x00000000u
+#define QLB_PRM_C_RESET           0x00000000u
+#define QLB_PRM_WLO_RESET         0x00000000u
+#define QLB_PRM_WHI_RESET         0x00000000u
 
 #define QLB_REG_PRM_WRITE         0x098u /* WO, SLVERR when refused */
 #define QLB_PRM_WRITE_PRM_SHIFT   0
@@ -192,10 +221,11 @@
 #define QLB_PRM_STATE_IN_CHAIN        0x00000001u
 #define QLB_PRM_STATE_OWNED_SHIFT     1
 #define QLB_PRM_STATE_OWNED           0x00000002u
-#define QLB_PRM_STATE_OWNER_SHIFT     4
+#define QLB_PRM_STATE_OWNER_SHIFT     4  /* OWNER and OWNER_BANK hold only while OWNED is set */
 #define QLB_PRM_STATE_OWNER_MASK      0x000000F0u
 #define QLB_PRM_STATE_OWNER_BANK_SHIFT 8
 #define QLB_PRM_STATE_OWNER_BANK      0x00000100u
+#define QLB_PRM_STATE_RESET           0x00000000u
 
 /* PER-BOOK STATE */
 #define QLB_REG_BOOK_STATE(b)     (0x100u + 4u * (unsigned)(b)) /* RO */
@@ -209,6 +239,7 @@
 #define QLB_BOOK_STATE_STALE       0x00000400u
 #define QLB_BOOK_STATE_FEED_SHIFT  12
 #define QLB_BOOK_STATE_FEED_MASK   0x00003000u
+#define QLB_BOOK_STATE_RESET       0x00000000u
 
 /* COUNTERS */
 #define QLB_REG_FEED_CNT(f, k)    (0x200u + 16u * (unsigned)(f) + 4u * (unsigned)(k)) /* RO */
@@ -216,6 +247,7 @@
 #define QLB_FEED_CNT_OLD          1u
 #define QLB_FEED_CNT_UNSUB        2u
 #define QLB_FEED_CNT_BAD_TYPE     3u
+#define QLB_FEED_CNT_RESET        0x00000000u
 
 #define QLB_REG_BOOK_CNT(b, k)    (0x400u + 32u * (unsigned)(b) + 4u * (unsigned)(k)) /* RO */
 #define QLB_BOOK_CNT_UNKNOWN      0u
@@ -223,6 +255,7 @@
 #define QLB_BOOK_CNT_FULL         2u
 #define QLB_BOOK_CNT_QTY          3u
 #define QLB_BOOK_CNT_CMD_REJ      4u
+#define QLB_BOOK_CNT_RESET        0x00000000u
 
 /* SIZES OF THE FULL BUILD */
 #define QLB_NUM_FEEDS             4u
