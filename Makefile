@@ -25,7 +25,7 @@ ci:
 	exit $$status
 
 # LINT
-LINTS := verilator verilator-small slang slang-small format
+LINTS := verilator verilator-small slang slang-small format regs
 VERIBLE_FORMAT ?= verible-verilog-format
 
 .PHONY: $(addprefix lint-,$(LINTS))
@@ -53,6 +53,10 @@ lint-format:
 	    && [ -z "$$err" ] || { echo "lint-format: $$f is not Verible-formatted $$err"; status=1; }; \
 	done; \
 	echo "lint-format: $$(find rtl -name '*.sv' | wc -l) RTL files checked"; exit $$status
+
+# Register maps of the interface note, the C header and qlb_cfg
+lint-regs:
+	$(PYTHON) scripts/check_regs.py
 
 # ELABORATION
 # The full-size design takes Yosys over 25 minutes, so CI elaborates the small

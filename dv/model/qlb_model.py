@@ -648,7 +648,7 @@ class Model:
                 marked_books.add(index)
         elif kind == SCMD_REMOVE:
             removed = self.remove_strike(cmd['target'])
-        else:
+        elif kind == SCMD_REMOVE_BLOCK:
             block = cmd['target']
             for k in range(block * BLOCK_STRIKES, (block + 1) * BLOCK_STRIKES):
                 removed += self.remove_strike(k)
