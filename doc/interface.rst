@@ -43,23 +43,23 @@ o_dlt_tvalid           out    1      delta beat valid
 i_dlt_tready           in     1      delta beat accepted
 o_dlt_tdata            out    128    two strike deltas
 o_dlt_tuser            out    80     sequence, book, generation, bank
-s_axil_awvalid         in     1      AXI4-Lite write address
-s_axil_awready         out    1
-s_axil_awaddr          in     16
-s_axil_wvalid          in     1      AXI4-Lite write data
-s_axil_wready          out    1
-s_axil_wdata           in     32
-s_axil_wstrb           in     4
-s_axil_bvalid          out    1      AXI4-Lite write response
-s_axil_bready          in     1
-s_axil_bresp           out    2
-s_axil_arvalid         in     1      AXI4-Lite read address
-s_axil_arready         out    1
-s_axil_araddr          in     16
-s_axil_rvalid          out    1      AXI4-Lite read data
-s_axil_rready          in     1
-s_axil_rdata           out    32
-s_axil_rresp           out    2
+i_axil_awvalid         in     1      AXI4-Lite write address
+o_axil_awready         out    1
+i_axil_awaddr          in     16
+i_axil_wvalid          in     1      AXI4-Lite write data
+o_axil_wready          out    1
+i_axil_wdata           in     32
+i_axil_wstrb           in     4
+o_axil_bvalid          out    1      AXI4-Lite write response
+i_axil_bready          in     1
+o_axil_bresp           out    2
+i_axil_arvalid         in     1      AXI4-Lite read address
+o_axil_arready         out    1
+i_axil_araddr          in     16
+o_axil_rvalid          out    1      AXI4-Lite read data
+i_axil_rready          in     1
+o_axil_rdata           out    32
+o_axil_rresp           out    2
 o_irq                  out    1      an enabled bit of IRQ_STATUS is set
 =====================  =====  =====  ===============================================
 
@@ -515,9 +515,10 @@ SLIDE_BEST  3     slide refused, a best would leave the window
 SLIDE_BUSY  4     slide refused, the book has a slide in progress
 SLIDE_ARG   5     slide refused, shift out of range
 OWNER       6     strike add refused, block owned by another book
-ORDER       7     never reported, a push out of sequence order gets SLVERR instead
-FULL        8     never reported, a push to a full FIFO gets SLVERR instead
 ==========  ====  ==============================================================
+
+A push out of sequence order or to a full FIFO is refused at once with SLVERR,
+so it never gets a status.
 
 Sched commands wait in an 8-entry FIFO per feed and are applied by the slot
 token of the first accepted event of their feed that reaches the scheduler

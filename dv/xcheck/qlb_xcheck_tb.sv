@@ -107,23 +107,23 @@ module qlb_xcheck_tb;
       .i_dlt_tready  (dlt_tready),
       .o_dlt_tdata   (dlt_tdata),
       .o_dlt_tuser   (dlt_tuser),
-      .s_axil_awvalid(awvalid),
-      .s_axil_awready(awready),
-      .s_axil_awaddr (awaddr),
-      .s_axil_wvalid (wvalid),
-      .s_axil_wready (wready),
-      .s_axil_wdata  (wdata),
-      .s_axil_wstrb  (wstrb),
-      .s_axil_bvalid (bvalid),
-      .s_axil_bready (bready),
-      .s_axil_bresp  (bresp),
-      .s_axil_arvalid(arvalid),
-      .s_axil_arready(arready),
-      .s_axil_araddr (araddr),
-      .s_axil_rvalid (rvalid),
-      .s_axil_rready (rready),
-      .s_axil_rdata  (rdata),
-      .s_axil_rresp  (rresp),
+      .i_axil_awvalid(awvalid),
+      .o_axil_awready(awready),
+      .i_axil_awaddr (awaddr),
+      .i_axil_wvalid (wvalid),
+      .o_axil_wready (wready),
+      .i_axil_wdata  (wdata),
+      .i_axil_wstrb  (wstrb),
+      .o_axil_bvalid (bvalid),
+      .i_axil_bready (bready),
+      .o_axil_bresp  (bresp),
+      .i_axil_arvalid(arvalid),
+      .o_axil_arready(arready),
+      .i_axil_araddr (araddr),
+      .o_axil_rvalid (rvalid),
+      .i_axil_rready (rready),
+      .o_axil_rdata  (rdata),
+      .o_axil_rresp  (rresp),
       .o_irq         (irq)
   );
 
@@ -179,11 +179,11 @@ module qlb_xcheck_tb;
       0: return "o_ev_tready";
       1: return "o_lvl_tvalid";
       2: return "o_dlt_tvalid";
-      3: return "s_axil_awready";
-      4: return "s_axil_wready";
-      5: return "s_axil_bvalid";
-      6: return "s_axil_arready";
-      7: return "s_axil_rvalid";
+      3: return "o_axil_awready";
+      4: return "o_axil_wready";
+      5: return "o_axil_bvalid";
+      6: return "o_axil_arready";
+      7: return "o_axil_rvalid";
       default: return "o_irq";
     endcase
   endfunction

@@ -164,9 +164,7 @@ package qlb_pkg;
     CMD_ST_SLIDE_BEST = 4'd3,  // slide would push a best out of the window
     CMD_ST_SLIDE_BUSY = 4'd4,  // slide already pending
     CMD_ST_SLIDE_ARG  = 4'd5,  // shift not a multiple of a leaf or too large
-    CMD_ST_OWNER      = 4'd6,  // strike block owned by another book
-    CMD_ST_ORDER      = 4'd7,  // command sequence not after the last one queued
-    CMD_ST_FULL       = 4'd8   // command FIFO full
+    CMD_ST_OWNER      = 4'd6   // strike block owned by another book
   } cmd_status_e;
 
   typedef struct packed {

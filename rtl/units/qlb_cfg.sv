@@ -5,23 +5,23 @@ module qlb_cfg
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     // AXI4-LITE
-    input  logic                          s_axil_awvalid,
-    output logic                          s_axil_awready,
-    input  logic        [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic                          s_axil_wvalid,
-    output logic                          s_axil_wready,
-    input  logic        [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic        [            3:0] s_axil_wstrb,
-    output logic                          s_axil_bvalid,
-    input  logic                          s_axil_bready,
-    output logic        [            1:0] s_axil_bresp,
-    input  logic                          s_axil_arvalid,
-    output logic                          s_axil_arready,
-    input  logic        [AXIL_ADDR_W-1:0] s_axil_araddr,
-    output logic                          s_axil_rvalid,
-    input  logic                          s_axil_rready,
-    output logic        [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic        [            1:0] s_axil_rresp,
+    input  logic                          i_axil_awvalid,
+    output logic                          o_axil_awready,
+    input  logic        [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic                          i_axil_wvalid,
+    output logic                          o_axil_wready,
+    input  logic        [AXIL_DATA_W-1:0] i_axil_wdata,
+    input  logic        [            3:0] i_axil_wstrb,
+    output logic                          o_axil_bvalid,
+    input  logic                          i_axil_bready,
+    output logic        [            1:0] o_axil_bresp,
+    input  logic                          i_axil_arvalid,
+    output logic                          o_axil_arready,
+    input  logic        [AXIL_ADDR_W-1:0] i_axil_araddr,
+    output logic                          o_axil_rvalid,
+    input  logic                          i_axil_rready,
+    output logic        [AXIL_DATA_W-1:0] o_axil_rdata,
+    output logic        [            1:0] o_axil_rresp,
     output logic                          o_irq,
     // INGRESS
     output logic        [  NUM_FEEDS-1:0] o_resync,
@@ -201,12 +201,12 @@ module qlb_cfg
   tag_t                         scmd_tag_r;
   logic                         unused_addr;
 
-  assign unused_addr = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+  assign unused_addr = ^{i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
-  assign s_axil_awready = !aw_held_r;
-  assign s_axil_wready = !w_held_r;
-  assign s_axil_bvalid = bvalid_r;
-  assign s_axil_bresp = bresp_r;
+  assign o_axil_awready = !aw_held_r;
+  assign o_axil_wready = !w_held_r;
+  assign o_axil_bvalid = bvalid_r;
+  assign o_axil_bresp = bresp_r;
 
   assign write_go = (write_state_r == W_IDLE) && aw_held_r && w_held_r;
   assign write_mask = strb_mask(w_strb_r);
@@ -262,14 +262,14 @@ module qlb_cfg
       resync_r        <= '0;
       bcmd_valid_r    <= 1'b0;
       scmd_valid_r    <= 1'b0;
-      if (s_axil_awvalid && s_axil_awready) begin
+      if (i_axil_awvalid && o_axil_awready) begin
         aw_held_r <= 1'b1;
-        aw_addr_r <= s_axil_awaddr[AXIL_ADDR_W-1:2];
+        aw_addr_r <= i_axil_awaddr[AXIL_ADDR_W-1:2];
       end
-      if (s_axil_wvalid && s_axil_wready) begin
+      if (i_axil_wvalid && o_axil_wready) begin
         w_held_r <= 1'b1;
-        w_data_r <= s_axil_wdata;
-        w_strb_r <= s_axil_wstrb;
+        w_data_r <= i_axil_wdata;
+        w_strb_r <= i_axil_wstrb;
       end
       case (write_state_r)
         W_IDLE: begin
@@ -358,7 +358,7 @@ module qlb_cfg
           end
         end
         W_RESP: begin
-          if (s_axil_bready) begin
+          if (i_axil_bready) begin
             bvalid_r <= 1'b0;
             aw_held_r <= 1'b0;
             w_held_r <= 1'b0;
@@ -616,10 +616,10 @@ module qlb_cfg
   logic               is_feed_count_r;
   logic               is_book_count_r;
 
-  assign s_axil_arready = (read_state_r == R_IDLE);
-  assign s_axil_rvalid = read_valid_r;
-  assign s_axil_rdata = read_data_r;
-  assign s_axil_rresp = RESP_OKAY;
+  assign o_axil_arready = (read_state_r == R_IDLE);
+  assign o_axil_rvalid = read_valid_r;
+  assign o_axil_rdata = read_data_r;
+  assign o_axil_rresp = RESP_OKAY;
 
   // Array decode
   assign sel_book = read_addr_r[6:3];
@@ -690,8 +690,8 @@ module qlb_cfg
     end else begin
       case (read_state_r)
         R_IDLE: begin
-          if (s_axil_arvalid) begin
-            read_addr_r  <= s_axil_araddr[AXIL_ADDR_W-1:2];
+          if (i_axil_arvalid) begin
+            read_addr_r  <= i_axil_araddr[AXIL_ADDR_W-1:2];
             read_state_r <= R_SEL;
           end
         end
@@ -713,7 +713,7 @@ module qlb_cfg
           end
         end
         R_DATA: begin
-          if (s_axil_rready) begin
+          if (i_axil_rready) begin
             read_valid_r <= 1'b0;
             read_state_r <= R_IDLE;
           end
@@ -748,21 +748,21 @@ module qlb_cfg
   logic       read_stall;
   logic [2:0] unit_requests;
 
-  assign write_stall   = s_axil_bvalid && !s_axil_bready;
-  assign read_stall    = s_axil_rvalid && !s_axil_rready;
+  assign write_stall   = o_axil_bvalid && !i_axil_bready;
+  assign read_stall    = o_axil_rvalid && !i_axil_rready;
   assign unit_requests = {o_bcmd_valid, o_scmd_valid, o_prm_wr.valid};
 
   a_bvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_stall |=> s_axil_bvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_stall |=> o_axil_bvalid)
   else $error("qlb_cfg: write response dropped before it was taken");
   a_bresp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_stall |=> $stable(s_axil_bresp))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_stall |=> $stable(o_axil_bresp))
   else $error("qlb_cfg: write response changed before it was taken");
   a_rvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_stall |=> s_axil_rvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_stall |=> o_axil_rvalid)
   else $error("qlb_cfg: read data dropped before it was taken");
   a_rdata_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_stall |=> $stable(s_axil_rdata))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_stall |=> $stable(o_axil_rdata))
   else $error("qlb_cfg: read data changed before it was taken");
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(unit_requests))

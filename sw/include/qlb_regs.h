@@ -185,8 +185,6 @@
 #define QLB_CMD_ST_SLIDE_BUSY     4u /* the book already has a slide in progress */
 #define QLB_CMD_ST_SLIDE_ARG      5u /* slide shift out of range */
 #define QLB_CMD_ST_OWNER          6u /* strike block owned by another book */
-#define QLB_CMD_ST_ORDER          7u /* never reported, the push gets SLVERR */
-#define QLB_CMD_ST_FULL           8u /* never reported, the push gets SLVERR */
 
 /* STRIKE PARAMETERS */
 #define QLB_REG_PRM_STRIKE        0x080u /* RW */
