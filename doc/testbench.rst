@@ -178,8 +178,20 @@ The run keeps the exit code of each case beside its log in
 above and prints the same per-case lines, worst figures and closing
 ``N passed, M failed`` line as ``make tb-test``. A case whose log or exit code
 is missing, or older than the binary or the stimulus file, fails. Both runs use
-as many jobs as the machine has cores, and ``make tb-test`` starts the cases
-with the longest stimulus first.
+as many jobs as the machine has cores and start the cases with the longest
+stimulus first.
+
+Each case is limited to 900 s of its own processor time and 3600 s of wall
+clock. The processor limit is set on the case's process as ``RLIMIT_CPU``, so a
+loaded machine, which stretches the wall time of a case, does not bring it
+nearer its limit. The wall-clock limit stops a case that no longer uses the
+processor but does not exit. A case stopped by either limit fails with a line
+that names the limit (for example ``FAIL processor-time limit of 900 s
+reached, case stopped``). The line is also written to its log, and the limit
+to its exit-code file, so ``make cov-test`` reports it the same way. The cycle
+watchdog of the testbench remains the main hang detector. ``make tb-test`` and
+``make cov-test`` end with the processor and wall time of the case that used
+the most processor time, which shows the margin left to the limit.
 
 Test plan
 ---------

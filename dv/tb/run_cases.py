@@ -1,15 +1,27 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import pathlib
+import resource
+import signal
 import subprocess
 import sys
+import time
 
 
 # Figures printed as the worst over all cases, by the field that holds them
 KEYS = {"first_delta": "cycles", "chain": "cycles", "max_delta_error": "error", "slide": "cycles",
         "guard_slots": "value"}
 UNITS = {"first_delta": "cycles", "slide": "cycles", "guard_slots": "slots left empty"}
+
+# A case is held to its own processor time, which a loaded machine does not
+# stretch. The wall-clock limit only catches a child that stops using the
+# processor without exiting, so it is set far above the processor limit.
+CPU_LIMIT = 900
+WALL_FACTOR = 4
+CPU_GRACE = 10  # SIGXCPU first, SIGKILL this much later
+CLOCKS = {"cpu": "processor-time", "wall": "wall-clock"}
 
 
 def read_known(path):
@@ -30,26 +42,91 @@ def judge(name, log, code):
     first = next((line for line in text
                   if line.startswith("FAIL") or "%Error" in line or "%Fatal" in line), None)
     if not passed and first is None:
-        first = f"exit code {code}, no result line"
+        if code < 0:
+            first = f"stopped by {signal.Signals(-code).name}, no result line"
+        else:
+            first = f"exit code {code}, no result line"
     return passed, first, log
+
+
+def limit_line(kind, seconds):
+    return f"FAIL {CLOCKS[kind]} limit of {seconds} s reached, case stopped"
+
+
+# Reap the child with wait4 to get its own processor time. It is polled rather
+# than waited on, so that the wall-clock kill can only reach a child that has
+# not been reaped yet and whose process id is therefore still its own.
+def watch(child, cpu_limit, wall_limit):
+    try:
+        resource.prlimit(child.pid, resource.RLIMIT_CPU, (cpu_limit, cpu_limit + CPU_GRACE))
+    except ProcessLookupError:
+        pass
+    deadline = time.monotonic() + wall_limit
+    pause = 0.01
+    late = False
+    while True:
+        pid, state, usage = os.wait4(child.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
+            late = True
+            os.kill(child.pid, signal.SIGKILL)
+            pid, state, usage = os.wait4(child.pid, 0)
+            break
+        time.sleep(pause)
+        pause = min(2 * pause, 0.5)
+    child.returncode = os.waitstatus_to_exitcode(state)
+    cpu = usage.ru_utime + usage.ru_stime
+    if late:
+        limit = "wall"
+    elif child.returncode == -signal.SIGXCPU or cpu >= cpu_limit:
+        limit = "cpu"
+    else:
+        limit = None
+    return child.returncode, limit, cpu
+
+
+def read_status(status):
+    try:
+        return dict(field.split("=", 1) for field in status.read_text().split())
+    except ValueError:
+        return {}
+
+
+def verdict(name, log, status):
+    fields = read_status(status)
+    if "limit" in fields:
+        return False, limit_line(fields["limit"], fields.get("seconds", "?")), log
+    try:
+        code = int(fields["code"])
+    except (KeyError, ValueError):
+        return False, f"unreadable exit code in {status}", log
+    return judge(name, log, code)
 
 
 # The exit code is kept beside the log, so that a run made for coverage can be
 # judged again later exactly as it was judged then.
-def run_case(binary, cases, logs, name, plusargs, timeout):
+def run_case(binary, cases, logs, name, plusargs, cpu_limit=CPU_LIMIT, wall_limit=None):
+    wall_limit = wall_limit or WALL_FACTOR * cpu_limit
     log = logs / f"{name}.log"
     status = logs / f"{name}.exit"
     status.unlink(missing_ok=True)
     command = [str(binary), f"+case={name}", f"+cases={cases}", *plusargs]
-    try:
-        with log.open("w") as out:
-            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        status.write_text(f"timeout {timeout}\n")
-        return False, f"no result within {timeout} s of wall clock", log
-    status.write_text(f"{code}\n")
-    return judge(name, log, code)
+    start = time.monotonic()
+    with log.open("w") as out:
+        child = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT)
+        code, limit, cpu = watch(child, cpu_limit, wall_limit)
+    wall = time.monotonic() - start
+
+    times = f"cpu={cpu:.1f} wall={wall:.1f}"
+    if limit:
+        seconds = cpu_limit if limit == "cpu" else wall_limit
+        with log.open("a") as out:
+            out.write(f"{limit_line(limit, seconds)} ({cpu:.1f} s processor, {wall:.1f} s wall)\n")
+        status.write_text(f"limit={limit} seconds={seconds} {times}\n")
+    else:
+        status.write_text(f"code={code} {times}\n")
+    return verdict(name, log, status)
 
 
 def logged(binary, cases, logs, name):
@@ -65,18 +142,24 @@ def logged(binary, cases, logs, name):
 
 def read_case(binary, cases, logs, name):
     log = logs / f"{name}.log"
-    status = logs / f"{name}.exit"
     problem = logged(binary, cases, logs, name)
     if problem:
         return False, problem, log
-    words = status.read_text().split()
-    if words[:1] == ["timeout"]:
-        return False, f"no result within {words[1]} s of wall clock", log
-    try:
-        code = int(words[0])
-    except (IndexError, ValueError):
-        return False, f"unreadable exit code in {status}", log
-    return judge(name, log, code)
+    return verdict(name, log, logs / f"{name}.exit")
+
+
+def print_times(names, logs):
+    times = {}
+    for name in names:
+        fields = read_status(logs / f"{name}.exit")
+        try:
+            times[name] = (float(fields["cpu"]), float(fields["wall"]))
+        except (KeyError, ValueError):
+            continue
+    if times:
+        name = max(times, key=lambda name: times[name][0])
+        cpu, wall = times[name]
+        print(f"longest case {name}, {cpu:.0f} s of processor time and {wall:.0f} s of wall time")
 
 
 def print_figures(names, logs):
@@ -118,7 +201,11 @@ def main():
     parser.add_argument("--known", type=pathlib.Path, required=True)
     parser.add_argument("--logs", type=pathlib.Path, required=True)
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--cpu-limit", type=int, default=CPU_LIMIT,
+                        help="processor seconds allowed to each case")
+    parser.add_argument("--wall-limit", type=int,
+                        help=f"wall-clock seconds allowed to each case, {WALL_FACTOR} times "
+                             "the processor limit unless given")
     parser.add_argument("--from-logs", action="store_true",
                         help="judge the runs already in --logs, made by --binary")
     parser.add_argument("plusargs", nargs="*")
@@ -142,7 +229,8 @@ def main():
                        for name in order}
         else:
             started = {name: pool.submit(run_case, args.binary, cases, args.logs, name,
-                                         args.plusargs, args.timeout) for name in order}
+                                         args.plusargs, args.cpu_limit, args.wall_limit)
+                       for name in order}
         runs = [started[name] for name in names]
         for name, run in zip(names, runs):
             ok, first, log = run.result()
@@ -160,6 +248,7 @@ def main():
     if args.from_logs:
         names = [name for name in names if not logged(args.binary, cases, args.logs, name)]
     print_figures(names, args.logs)
+    print_times(names, args.logs)
     if known_failed:
         print(f"{known_failed} known issues failed as listed, not counted as failures")
     print(f"{passed} passed, {failed} failed")
