@@ -879,3 +879,291 @@ elaborating when it was stopped after 50 minutes at 3.6 GB, and a build from
 that netlist flattened onto the Liberty functions of its cells ran out of
 memory at 6.9 GB on the shared machine. ``make xcheck-gl`` is therefore the
 netlist's top-level test against the model.
+
+Requirement trace
+-----------------
+
+Every requirement of the block is traced below to the top-level cases that
+test it. A requirement is named by the title or the lead words of its
+paragraph in the customer's Requirements, and the opening paragraphs, which
+have no title, by Opening. A case counts only where one of its expected beats,
+deltas or register reads depends on the requirement, so that a design without
+the feature fails it. Where no top-level case does, the table says so and
+gives the reason.
+
+Release cases
+~~~~~~~~~~~~~
+
+We wrote the cases of ``dv/model/gen_release_cases.py`` for the requirements
+that had no top-level case or only a weak one. ``make cases`` writes them with
+the others, and every expected value comes from the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - What it checks
+   * - release_register_map
+     - VERSION reads 0x00010000 from reset and after writes of all ones, all
+       zeros and 0x00020001, and the unmapped words of the first page and
+       VERSION's offset at each of address bits 12 to 15 read 0 from reset.
+       Every unmapped word from 0x000 to 0x5FC, a few above it, and the first
+       page again at each of address bits 12 to 15 read 0 with OKAY after all
+       ones are written to each. Every read-only register keeps its value
+       through writes of all ones and all zeros. The registers hold values
+       other than their reset values at that point (two books, a chain, a
+       bank swap, a completed slide, counts on three feeds and two books,
+       IRQ_ENABLE, GUARD and the staging registers), so a write that reaches a
+       mapped register through a missing address bit changes a later read,
+       and a RESYNC or push that it causes shows in the next events.
+   * - release_books
+     - All 16 books are bound on the four feeds. Book b takes b bank swaps and
+       its own count of each error (UNKNOWN b mod 4, DUP_ADD b div 4, QTY
+       b mod 3, CMD_REJ (b + 1) mod 3, FULL on books 14 and 15, which share
+       the CAM with the other books), and each feed its own GAP, OLD, UNSUB
+       and BAD_TYPE counts. BOOK_STATE and all eight words of BOOK_CNT are
+       read for books 0 to 15 before and after COUNTER_CLEAR, BOOK_STATE again
+       after three removals, and PRM_STATE shows owner books 9 and 15.
+   * - release_reset_values
+     - Reset is asserted while a slide of book 0 is in its walk, a chain
+       refreshes, four book and eight sched commands wait on feed 3 and every
+       RW register holds a pattern. Every register then reads its reset value,
+       the feeds take lower sequences as new baselines, the waiting commands
+       are never applied, order IDs from before the reset are unknown, and a
+       new slide runs to its completion record.
+   * - release_fields
+     - Order IDs 0 and 2^64 - 1 and two IDs apart in bit 63 only. Quantities of
+       2^32 - 1 with level sums up to 18 times that. Prices 0 and 2^32 - 1,
+       with a locked book at the top of the price range. Instruments apart in
+       bits 16, 30 and 31, one instrument bound on two feeds, and a BOUND
+       refusal for a pair bound to another book. Modify, delete, execute and
+       clear-book beats with their unused fields and side set. A gap whose
+       sequence equals the expected one in its low 32 bits, an old sequence
+       above it in them, sequences across 2^32 and 2^40 and up to just below
+       2^63, stale clears named above 2^40 and taken by a gapped and by an
+       exact event, and an instrument added in the slot of a gap, which is
+       bound and then made stale by it.
+   * - release_sequence_top
+     - The sequence checks and named commands of release_fields across 2^63
+       and near 2^64.
+   * - release_bad_type
+     - Codes 5 to 7 on bound and unbound instruments count BAD_TYPE and set
+       IRQ bit 4 without UNSUB or bit 3, give no beat and add no order. A
+       code 6 and a code 7 carry a stale clear and a bank swap, which are
+       applied. A gapped one counts GAP, an old one OLD, and one sets the
+       baseline after RESYNC.
+   * - release_bursts
+     - 40 bursts of 16 back-to-back beats on two books, each after 40 idle
+       cycles, with the ``o_ev_tready`` check on and a 32-strike chain
+       refreshing.
+   * - release_generation_wrap
+     - 260 bank swaps of one book whose two banks give different calls, so
+       every swap emits both deltas with the new generation. The stamps of
+       swaps 1, 2, 128 and 255 to 257 are exact, and BOOK_STATE is read at
+       generations 1, 2, 127, 128, 254, 255, 0, 1 and 4.
+   * - release_full_chain
+     - A chain of all 4,096 strikes in 256 blocks, each strike with its own
+       ln K, so every strike index and both lanes carry a value of their own.
+       Three mid changes move every call and bound the first delta by 40
+       cycles and the last by 40 + 2,048. A fourth restarts the refresh after
+       300 cycles, and the case ends with 2,500 quiet cycles, longer than the
+       2,112-cycle bound of the dirty-strike checker.
+
+We ran them with ``dv/tb/run_cases.py``, the runner of ``make tb-test``, on
+the ``make tb-build`` binary of the same RTL and testbench, on seed 1 with two
+jobs on a shared machine. Eight passed and one failed.
+
+=======================  ======  =======  ========  ==============================
+Case                     Result  Cycles   CPU time  Figures
+=======================  ======  =======  ========  ==============================
+release_register_map     pass    27,351   14.8 s    slide 8,220 cycles
+release_books            pass    18,164   11.2 s
+release_reset_values     pass    31,508   16.1 s    slide 8,235 cycles
+release_fields           pass    10,780   5.3 s
+release_sequence_top     fail    0                  see below
+release_bad_type         pass    13,153   6.6 s
+release_bursts           pass    14,144   7.8 s     o_ev_tready never fell
+release_generation_wrap  pass    32,204   18.2 s    524 deltas
+release_full_chain       pass    76,135   40.8 s    first delta 39, last 2,086
+=======================  ======  =======  ========  ==============================
+
+``release_sequence_top`` stops before its first cycle, because the testbench
+reads the decimal sequences of the stimulus, level and delta files with
+``$sscanf`` and ``%d``, which Verilator saturates at 2^63 - 1. No sequence of
+2^63 or above can therefore be sent or checked, and the case is listed in
+``dv/tests/known_issues.txt``. The sequence field is 64 bits wide at the port.
+
+Trace
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requirement
+     - Top-level cases or runs
+   * - Opening: 16 books of 4,096 ticks a side and 65,536 live orders
+     - release_books (16 books), full_sequential (65,568 orders, every way and
+       CAM entry), full_random (first FULL with random IDs), slide_capacity,
+       review_best_cancel (windows that wrap the ladder)
+   * - Opening: delta refresh of up to 4,096 strikes, two a cycle
+     - release_full_chain (every strike index, 2,048 a lane), deltas,
+       unbalanced_chain
+   * - Opening: event types add, modify, delete, execute and clear-book
+     - basic, random_books, errors, dr3_clear_after_add, full_sequential, and
+       for the unused codes 5 to 7 release_bad_type
+   * - Opening: 64-bit order ID, instrument, side, 32-bit price, 32-bit
+       quantity and 64-bit feed sequence
+     - release_fields, mid_sweep (prices near 2^32). Sequences of 2^63 and
+       above are in release_sequence_top, which fails on the testbench (see
+       above). The 17th bit of a level's order count and bit 48 of its
+       quantity have no top-level test, because they need more than 65,536
+       orders at one level, about 131,000 cycles of events, which is over the
+       case budget.
+   * - Opening: price-level and delta updates on two ports, each carrying the
+       feed sequence that caused it
+     - every case, because the level file and the V lines give the sequence of
+       every beat and delta
+   * - Opening: parameters and commands over AXI4-Lite
+     - registers, release_register_map, release_books, dr1_named_commands
+   * - Opening: ASAP7 with one clock at 450 MHz
+     - no top-level test, because it is a result of ``make synth`` and
+       ``make pnr``
+   * - The units, qlb_ingress: sequence-gap check per feed
+     - errors, cover_sequences, review_gap_stale, soak_feeds, release_fields
+       (64-bit compares), release_bad_type
+   * - The units, qlb_ingress: instrument subscription filter
+     - errors, dr1_named_commands, slide_subscription, reconfig_load,
+       release_fields (32-bit instrument compares, one instrument on two
+       feeds, BOUND), release_books (16 books bound at once)
+   * - The units, qlb_ingress: event decode
+     - basic, release_fields (unused fields and side), release_bad_type
+   * - The units, qlb_order_table: 16,384 sets of 4 ways and a 32-entry CAM
+     - full_sequential, full_random, errors (a full set), forwarding,
+       release_books (the CAM shared between books)
+   * - The units, qlb_order_table: four-deep in-flight window
+     - forwarding, cover_forwarding (points ``ot_fwd_write``,
+       ``ot_fwd_written`` and ``ot_fwd_cam``), full_random
+       (``ot_fwd_resolve``)
+   * - The units, qlb_ladder: circular ladder, aggregate quantity and order
+       count per level
+     - every case's level records, review_best_cancel, release_fields (sums
+       above 2^32)
+   * - The units, qlb_ladder: same-level forwarding
+     - forwarding, cover_forwarding (points ``ld_fwd_distance1`` to ``3``)
+   * - The units, qlb_ladder: window-slide scrubber
+     - the slide, walk and soak cases (``slide_*``, ``walk_*``, soak_slides),
+       release_reset_values (reset during a walk)
+   * - The units, qlb_best: next best level after a level empties
+     - dr2_best_search, corners, review_best_cancel, cover_readd_in_flight. At
+       the ports the best after every slot is exact. The bound of 3 cycles is
+       inside the pipeline and has no top-level test (``make formal``, proofs
+       best and best_search).
+   * - The units, qlb_best: locked, crossed and one-sided flags
+     - random_books, corners, release_fields (locked at the top of the price
+       range)
+   * - The units, qlb_mid_log: mid in half ticks and ln S
+     - mid_sweep (every ln S segment and exponent, mids near 2^32 and 2^33),
+       deltas
+   * - The units, qlb_sched: dirty rule, window and rails
+     - dr4_rail_in_flight, dr5_rail_jump, dr9_last_block,
+       review_rail_overwrite, review_block_skip
+   * - The units, qlb_sched: restart on a newer mid, re-marking finished
+       strikes
+     - restarts, corners, swap_midrefresh, review_triple_dispatch,
+       release_full_chain (restart of a 4,096-strike refresh). The scan rate
+       of 16 strikes a cycle shows only in the latency figures.
+   * - The units, qlb_delta: two lanes, d1, folded CDF table, put from parity,
+       emission on change
+     - every case with a chain (V, M and F lines), deltas, mid_sweep,
+       release_full_chain, and ``make accuracy`` in the model
+   * - The units, qlb_cfg: registers
+     - registers, release_register_map, release_books, release_reset_values.
+       See the gaps below.
+   * - The units, qlb_cfg: shadow and active bank per underlier
+     - bank_swap, dr6_swap_with_mid, swap_midrefresh, reconfig_load,
+       release_generation_wrap, soak_reconfig
+   * - The units, qlb_cfg: commands at a named feed sequence
+     - dr1_named_commands, registers, errors, release_fields (named above
+       2^40, taken by a gapped slot), release_bad_type (carried by codes 5 to
+       7)
+   * - Reference documents: folded tables and Baugh-Wooley multipliers
+     - no top-level test of the construction, which is design. Its results
+       are checked through ln S and the deltas (mid_sweep, deltas).
+   * - Use case 1: delta error at most 1.0e-4 where sigma*sqrt(T) is at least
+       0.005
+     - the worst ``max_delta_error`` over every case of ``make test``, and
+       ``make accuracy``
+   * - Use case 1: first delta within 40 cycles, a 256-strike chain within
+       170 cycles
+     - L lines in deltas, restarts, dr5_rail_jump, dr6_swap_with_mid,
+       dr9_last_block, swap_midrefresh, review_block_skip, review_gap_stale,
+       unbalanced_chain, the soak cases and release_full_chain
+   * - Use case 2: no backpressure at one event every 2 cycles
+     - S lines in random_books, dr1_named_commands, reconfig_load, mid_sweep,
+       full_random, full_sequential, the slide and soak cases, and
+       release_bursts for bursts of 16
+   * - Use case 2: every depth update exact, with forwarding traffic
+     - every case's level file, forwarding, cover_forwarding, full_random
+   * - Use case 3: bank swaps, strike adds and removals, subscription changes
+       and window slides while trading
+     - reconfig_load, dr13_remove_readd, cover_readd_in_flight,
+       dr1_named_commands, slide_subscription, the slide cases, soak_day,
+       soak_reconfig
+   * - Use case 3: every delta carries its bank generation, none from mixed
+       parameters
+     - every V line carries the generation and bank, release_generation_wrap
+       wraps it. The bank checker of the delta_bank proof runs in every case.
+   * - Use case 3: slide within 140,000 cycles at full load, no input stall,
+       top of book exact
+     - slide_capacity and slide_mixes (T and S lines), slide_guard (the
+       guard's empty slots, bounded by a G line)
+   * - Use case 4: sequence gaps, unknown IDs, double deletes, a full table
+     - errors, review_gap_stale, cover_sequences, full_random,
+       full_sequential, release_books
+   * - Use case 4: stale flag, counts, held deltas, no hang, other books
+       unchanged
+     - errors, review_gap_stale, full_random and full_sequential (the other
+       book's beats stay exact), soak_feeds, and the watchdog of every case
+   * - SymbiYosys proofs
+     - ``make formal``. Every checker is also bound into the testbench and runs
+       in every case.
+   * - Directed testbench with feed, host and a backpressuring consumer
+     - every case. Backpressure in random_books, cover_backpressure,
+       slide_up_down and the soak cases. Reset under traffic in reset and
+       release_reset_values.
+   * - Corner cases to cover
+     - corners (modify across the best after a delete, strike added with a
+       mid change, one-sided book recovering, mid returning during a
+       refresh), slide_edge_modify, with the ``cc_*`` points of the test plan
+   * - Verification and sign-off: lint, elab, coverage, formal, mutants, pnr
+     - runs, not top-level cases: ``make lint``, ``make elab``,
+       ``make coverage``, ``make formal``, ``make mutants``, ``make pnr``,
+       ``make xcheck-gl``
+
+Gaps
+~~~~
+
+These interface rules have no top-level test:
+
+* ``o_irq``. The testbench checks it only for X. The ingress and cfg unit
+  test checks its value.
+* Write strobes, and a write address and data that arrive apart. The host
+  model always writes all four byte lanes with address and data together. The
+  ingress and cfg unit test drives both.
+* Counter saturation at 0xFFFFFFFF, which needs 2^32 counts of one error. No
+  test at any level reaches it.
+* A count and a COUNTER_CLEAR, or an IRQ source and its clear, in one cycle.
+  They need cycle timing that the model does not have. The ingress and cfg
+  unit test checks both.
+* GUARD = 0 standing for 256, and the exact value of GUARD_CNT. The model has
+  no cycles, so slide_guard bounds GUARD_CNT with a G line.
+* SLIDE_STATUS bits 16 and 23:20, which the model does not follow, so every
+  read masks them.
+* The reset values of the RW registers other than GUARD, which the interface
+  note does not give. release_reset_values reads them as 0, the model's
+  value.
+* Sequences of 2^63 and above, in release_sequence_top, which fails on the
+  testbench.
+* A level with more than 65,535 orders or a quantity of 2^48 or more.
