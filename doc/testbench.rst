@@ -337,8 +337,8 @@ Some points are weaker than their names:
 * The running-refresh and in-flight windows are fixed cycle counts, so a point
   that uses them can count a refresh that has just ended.
 
-Formal checkers in the testbench
---------------------------------
+Best and commit checkers in the testbench
+-----------------------------------------
 
 The checkers of the best, best_search, commit and ot_commit proofs are
 compiled into the testbench and bound into the full-size design, so their
@@ -354,8 +354,8 @@ them take another form in simulation:
 
 The assumptions of the proofs act as checks there.
 
-Formal checkers in the testbench
---------------------------------
+Delta and scheduler checkers in the testbench
+---------------------------------------------
 
 The delta and scheduler checkers of the formal proofs are bound into
 ``qlb_top`` by ``dv/tb/qlb_tb_bind_delta.sv``, so every case runs them at full

@@ -210,7 +210,9 @@ module qlb_tb;
     bit          running;
     if ($sscanf(
             stim_text[line-1], "E %*d %d %*d %*d %*h %d", feed, seq
-        ) != 2 || feed < 0 || feed > 3) begin
+        ) != 2 || feed < 0 || feed > 3 || !qlb_tb_pkg::field_u64(
+            stim_text[line-1], 6, seq
+        )) begin
       return;
     end
     running = current_line != 0;
@@ -351,7 +353,7 @@ module qlb_tb;
             qty
         );
         if (count != 9 || gap < 0 || feed < 0 || feed > 3 || kind < 0 || kind > 7 || side < 0
-            || side > 1) begin
+            || side > 1 || !qlb_tb_pkg::field_u64(text, 6, seq)) begin
           bad_line();
           return;
         end
@@ -434,7 +436,11 @@ module qlb_tb;
       end
 
       "L": begin
-        if ($sscanf(text, "L %d %d %d", seq, first, second) != 3) begin
+        if ($sscanf(
+                text, "L %d %d %d", seq, first, second
+            ) != 3 || !qlb_tb_pkg::field_u64(
+                text, 1, seq
+            )) begin
           bad_line();
           return;
         end
@@ -442,7 +448,11 @@ module qlb_tb;
       end
 
       "T": begin
-        if ($sscanf(text, "T %d %d %d", feed, seq, first) != 3 || feed < 0 || feed > 3) begin
+        if ($sscanf(
+                text, "T %d %d %d", feed, seq, first
+            ) != 3 || feed < 0 || feed > 3 || !qlb_tb_pkg::field_u64(
+                text, 2, seq
+            )) begin
           bad_line();
           return;
         end
@@ -451,7 +461,7 @@ module qlb_tb;
 
       "U": begin
         count = $sscanf(text, "U %d %d %d", feed, seq, first);
-        if (count < 2 || feed < 0 || feed > 3) begin
+        if (count < 2 || feed < 0 || feed > 3 || !qlb_tb_pkg::field_u64(text, 2, seq)) begin
           bad_line();
           return;
         end

@@ -150,7 +150,8 @@ module qlb_tb_dlt_check
           count =
               $sscanf(text, "V %d %d %d %d %d %d %d", stamp, book, gen, bank, strike, call, put);
           value = {book, gen, bank, 16'(call), put};
-          if (count == 7 && format_v(stamp, value, strike) == text) begin
+          if (count == 7 && qlb_tb_pkg::field_u64(text, 1, stamp) &&
+              format_v(stamp, value, strike) == text) begin
             key = key3(seg, stamp, strike);
             if (v_value.exists(key) && v_value[key] != value) begin
               qlb_tb_pkg::fail(
@@ -164,6 +165,7 @@ module qlb_tb_dlt_check
         end
         "M": begin
           count = $sscanf(text, "M %d %d", stamp, strike);
+          if (count == 2 && !qlb_tb_pkg::field_u64(text, 1, stamp)) count = 0;
           if (count == 2) begin
             m_line[key3(seg, stamp, strike)] = 1'b1;
             exact[key2(seg, stamp)] = 1'b1;
@@ -180,7 +182,7 @@ module qlb_tb_dlt_check
         end
         "C": begin
           count = $sscanf(text, "C %d %d", stamp, call);
-          if (count == 2 && call >= 0) begin
+          if (count == 2 && call >= 0 && qlb_tb_pkg::field_u64(text, 1, stamp)) begin
             c_limit[key2(seg, stamp)] = call;
             c_line[key2(seg, stamp)]  = line;
           end else count = 0;
@@ -204,7 +206,11 @@ module qlb_tb_dlt_check
     forever begin
       text = qlb_tb_pkg::next_line(fd, line);
       if (text == "") break;
-      if ($sscanf(text, "D %d %d %f", strike, stamp, error) != 3) begin
+      if ($sscanf(
+              text, "D %d %d %f", strike, stamp, error
+          ) != 3 || !qlb_tb_pkg::field_u64(
+              text, 2, stamp
+          )) begin
         qlb_tb_pkg::fail($sformatf("%s line %0d: cannot read \"%s\"", err_path, line, text));
         continue;
       end

@@ -206,7 +206,7 @@ module qlb_tb_lvl_check
             built_bid,
             built_ask
         ) != 8 || slide.book < 0 || slide.book >= NUM_BOOKS || slide.feed < 0 ||
-            slide.feed > 3) begin
+            slide.feed > 3 || !qlb_tb_pkg::field_u64(text, 2, slide.seq)) begin
       return 1'b0;
     end
     slide.segment                                      = seg;
@@ -226,7 +226,9 @@ module qlb_tb_lvl_check
     seq_t end_seq;
     if ($sscanf(
             text, "END %d %d %d", feed, seq, end_seq
-        ) != 3 || !slide_index.exists(
+        ) != 3 || !qlb_tb_pkg::field_u64(text, 2, seq) || !qlb_tb_pkg::field_u64(
+            text, 3, end_seq
+        ) || !slide_index.exists(
             slide_key(seg, feed, seq)
         )) begin
       return 1'b0;
@@ -249,7 +251,9 @@ module qlb_tb_lvl_check
     string key;
     if ($sscanf(
             text, "H %d %d %d %d %d %d %d", feed, seq, side, price, at, qty, count
-        ) != 7 || !slide_index.exists(
+        ) != 7 || !qlb_tb_pkg::field_u64(text, 2, seq) || !qlb_tb_pkg::field_u64(
+            text, 5, at
+        ) || !slide_index.exists(
             slide_key(seg, feed, seq)
         ) || side < 0 || side > 1) begin
       return 1'b0;
@@ -336,6 +340,7 @@ module qlb_tb_lvl_check
           f[18],
           f[19]
       );
+      if (count == NUM_FIELDS && !qlb_tb_pkg::field_u64(text, 0, f[0])) count = 0;
       beat = {
         2'b00,
         f[3][7:0],

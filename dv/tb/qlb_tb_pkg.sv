@@ -72,6 +72,38 @@ package qlb_tb_pkg;
     return result;
   endfunction
 
+  // Field index (from 0) of a line, as an unsigned decimal of up to 64 bits.
+  // Verilator's %d saturates at 2^63 - 1, so every sequence is read again with this.
+  function automatic bit field_u64(string text, int index, output logic [63:0] value);
+    logic [67:0] total;
+    int          field;
+    int          digits;
+    bit          in_field;
+    total    = '0;
+    field    = -1;
+    digits   = 0;
+    in_field = 1'b0;
+    value    = '0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == " ") begin
+        in_field = 1'b0;
+        if (field == index) break;
+        continue;
+      end
+      if (!in_field) begin
+        in_field = 1'b1;
+        field++;
+      end
+      if (field != index) continue;
+      if (text[i] < "0" || text[i] > "9") return 1'b0;
+      total = total * 10 + 68'(text[i] - "0");
+      digits++;
+      if (total[67:64] != '0) return 1'b0;
+    end
+    value = total[63:0];
+    return field >= index && digits > 0;
+  endfunction
+
   // Returns the next line that is neither blank nor a comment, or "" at the end.
   function automatic string next_line(int fd, ref int line);
     string text;
