@@ -223,8 +223,9 @@ A few points need a definition beyond their name:
 The case column names the case that is meant to hit the point, and every one
 of them does. Hits are the sum over the 50 cases of ``make coverage`` on seed
 1 before the slide walk cases were added, which hit all 51 points, so
-``cover_known.txt`` lists none. The 55 cases of the current suite hit all 51
-too.
+``cover_known.txt`` lists none. The 55 cases of the suite before the quiet
+cases were added hit all 51 too. ``make coverage`` has not been run since the
+quiet cases were added.
 
 =================================  ================================================  =========================  ======
 Cover point                        Shows                                             Case                         Hits
@@ -370,6 +371,55 @@ environment:
   checker runs with 2,112 cycles, the dispatch time of a 4,096-strike chain
   at two strikes a cycle plus 64. It finds a dirty strike that is never
   dispatched, not a late one.
+
+Because a Q line ends after 400 idle cycles, the bound checker can only fire
+in a case that leaves the block alone for longer than 2,112 cycles.
+``dv/model/gen_quiet_cases.py`` writes two such cases. Each sends single mid
+changes while the engine is idle, with every sched FIFO empty and every delta
+credit back, and follows each one with ``I 3000``, no events and no host
+lines. The generator stops with an error unless the followed strikes are dirty
+at the new mid and the refresh is exact, and the ``M`` lines check the same
+refreshes.
+
+================  ==========================================================
+Case              Content
+================  ==========================================================
+quiet_chain       book 0 with a chain of 384 strikes in blocks 0 to 23, 192
+                  in each lane, and four mid changes that leave strike 0
+                  inside its window
+quiet_far_strike  book 5 on feed 2 with a chain of 336 strikes, block 0 and
+                  blocks 140 to 159, and five mid changes that take strike
+                  2345 (lane 1, block 146) from the low rail into its window,
+                  to the high rail, back into the window, to the low rail
+                  and in again, while strike 0 stays inside its window
+================  ==========================================================
+
+``run_cases.py`` gives every case the same plusargs, and in ``make tb-test``
+both cases therefore follow strike 0. Strike 2345 is followed only in a run of
+the binary by hand with ``+fv_bound_strike=2345``.
+
+Both cases were run on a copy of the RTL in which the live mask of
+``qlb_sched_disp`` leaves out strikes 0 and 2345, which are then never
+dispatched. Each run stopped in its first quiet section on
+``qlb_tb.u_dut.u_fv_sched_bound.a_dispatch_bound``, before the end-of-case
+delta checks. That held for ``quiet_far_strike`` with and without
+``+fv_bound_strike=2345``. On the same copy ``unbalanced_chain``, whose chain
+also holds strike 0, failed only on its missing ``M 20 0`` and ``F 0`` lines.
+
+On the unchanged RTL both cases pass, and ``quiet_far_strike`` also passes
+with ``+fv_bound_strike=2345``. Measured on seed 1 with the binary of
+``make tb-build`` and the plusargs of ``make tb-case``, two cases at a time,
+at a load average of about 14 on the 8 cores:
+
+================  ======  =======  ======  ========
+Case              Events  Cycles   Deltas  CPU time
+================  ======  =======  ======  ========
+quiet_chain       30      41,404   1,920   22.6 s
+quiet_far_strike  28      42,126   2,016   22.6 s
+================  ======  =======  ======  ========
+
+The quiet sections take 12,000 and 15,000 of these cycles and the reset
+sweep 8,192.
 
 The testbench build does not list ``formal/`` among its sources, so a change
 to a checker needs ``build/tb`` removed before ``make tb-build``.
