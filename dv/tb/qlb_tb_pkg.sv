@@ -73,7 +73,7 @@ package qlb_tb_pkg;
   endfunction
 
   // Field index (from 0) of a line, as an unsigned decimal of up to 64 bits.
-  // Verilator's %d saturates at 2^63 - 1, so every sequence is read again with this.
+  // The %d of $sscanf saturates at 2^63 - 1 here, so every sequence is read again with this.
   function automatic bit field_u64(string text, int index, output logic [63:0] value);
     logic [67:0] total;
     int          field;
