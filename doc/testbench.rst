@@ -160,6 +160,14 @@ Expected error file (``CASE.err``)
 call delta against the double-precision delta. The testbench reports the
 maximum over the deltas it received.
 
+Plusargs file (``CASE.args``)
+-----------------------------
+
+Plusargs that one case needs, separated by spaces, such as
+``+fv_bound_strike=N``. ``run_cases.py`` and ``make tb-case`` add them after
+the run's own plusargs. The model writes the file for every case, and most
+hold only the header.
+
 Test and coverage runs
 ----------------------
 
@@ -379,7 +387,7 @@ environment:
 * the host model does not keep quiet while a strike waits, so the bound
   checker drops a wait that a host push or write meets instead of assuming
   ``m_quiet``;
-* the small-build bound of 8 cycles does not hold at full size, so the bound
+* the small-build bound of 9 cycles does not hold at full size, so the bound
   checker runs with 2,112 cycles, the dispatch time of a 4,096-strike chain
   at two strikes a cycle plus 64. It finds a dirty strike that is never
   dispatched, not a late one.
@@ -406,9 +414,8 @@ quiet_far_strike  book 5 on feed 2 with a chain of 336 strikes, block 0 and
                   and in again, while strike 0 stays inside its window
 ================  ==========================================================
 
-``run_cases.py`` gives every case the same plusargs, and in ``make tb-test``
-both cases therefore follow strike 0. Strike 2345 is followed only in a run of
-the binary by hand with ``+fv_bound_strike=2345``.
+``quiet_far_strike`` has ``+fv_bound_strike=2345`` in its plusargs file, so
+every run of it follows strike 2345 and ``quiet_chain`` follows strike 0.
 
 Both cases were run on a copy of the RTL in which the live mask of
 ``qlb_sched_disp`` leaves out strikes 0 and 2345, which are then never
@@ -432,9 +439,6 @@ quiet_far_strike  28      42,126   2,016   22.6 s
 
 The quiet sections take 12,000 and 15,000 of these cycles and the reset
 sweep 8,192.
-
-The testbench build does not list ``formal/`` among its sources, so a change
-to a checker needs ``build/tb`` removed before ``make tb-build``.
 
 Soak cases
 ----------

@@ -24,6 +24,7 @@ class Case:
         self.model = Model()
         self.host = Host(self)
         self.stim, self.lvl, self.dlt, self.vlines = [], [], [], []
+        self.plusargs = []
         self.next_seq = [1] * 4
         self.slot = 0
         self.quiet_cycles = 0
@@ -231,7 +232,8 @@ class Case:
         silent += [k for k in range(NUM_STRIKES - 16, NUM_STRIKES) if k not in self.chained]
         dlt = [text for text in self.dlt if text] + finals + [f'N {k}' for k in silent]
         os.makedirs(self.out_dir, exist_ok=True)
-        for suffix, lines in (('stim', self.stim), ('lvl', self.lvl), ('dlt', dlt), ('err', errors)):
+        files = (('stim', self.stim), ('lvl', self.lvl), ('dlt', dlt), ('err', errors), ('args', self.plusargs))
+        for suffix, lines in files:
             with open(os.path.join(self.out_dir, f'{self.name}.{suffix}'), 'w') as out:
                 out.write('\n'.join([self.header] + lines) + '\n')
         return len([s for s in self.stim if s.startswith('E ')]), len(self.lvl), len(dlt)

@@ -57,6 +57,7 @@ def case_quiet_far_strike():
     case = Case('quiet_far_strike')
     rng = random.Random(2345)
     far = 2345  # odd, lane 1, position 9 of block 146
+    case.plusargs.append(f'+fv_bound_strike={far}')
     a = 0xE05
     book, feed = 5, 2
     bind(case, [(feed, book, a, 8192)])

@@ -104,6 +104,14 @@ def verdict(name, log, status):
     return judge(name, log, code)
 
 
+# Plusargs of one case, such as the strike that the bound checker follows
+def case_plusargs(cases, name):
+    path = cases / f"{name}.args"
+    if not path.exists():
+        return []
+    return [word for line in path.read_text().splitlines() if not line.startswith("#") for word in line.split()]
+
+
 # The exit code is kept beside the log, so that a run made for coverage can be
 # judged again later exactly as it was judged then.
 def run_case(binary, cases, logs, name, plusargs, cpu_limit=CPU_LIMIT, wall_limit=None):
@@ -111,7 +119,7 @@ def run_case(binary, cases, logs, name, plusargs, cpu_limit=CPU_LIMIT, wall_limi
     log = logs / f"{name}.log"
     status = logs / f"{name}.exit"
     status.unlink(missing_ok=True)
-    command = [str(binary), f"+case={name}", f"+cases={cases}", *plusargs]
+    command = [str(binary), f"+case={name}", f"+cases={cases}", *plusargs, *case_plusargs(cases, name)]
     start = time.monotonic()
     with log.open("w") as out:
         child = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT)
@@ -134,7 +142,8 @@ def logged(binary, cases, logs, name):
     status = logs / f"{name}.exit"
     if not status.exists() or not log.exists():
         return "no run of this case in the logs"
-    newest = max(path.stat().st_mtime for path in (binary, cases / f"{name}.stim"))
+    inputs = [binary, cases / f"{name}.stim", cases / f"{name}.args"]
+    newest = max(path.stat().st_mtime for path in inputs if path.exists())
     if status.stat().st_mtime < newest:
         return "the logged run is older than the binary or the case"
     return None

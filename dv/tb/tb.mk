@@ -38,4 +38,4 @@ tb-test: $(TB_BIN) cases
 
 # One case with its log on the terminal: make tb-case CASE=basic
 tb-case: $(TB_BIN) cases
-	$(TB_BIN) +case=$(CASE) +cases=$(TB_CASES) $(TB_RUN_ARGS)
+	$(TB_BIN) +case=$(CASE) +cases=$(TB_CASES) $(TB_RUN_ARGS) $$(grep -hv '^#' $(TB_CASES)/$(CASE).args 2>/dev/null)
