@@ -5,7 +5,7 @@ SBY           ?= sby
 FORMAL_DIR    := formal
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_PROOFS := level best best_search commit ot_commit delta_beat delta_bank sched_order delta_stamp \
-                 sched_bound delta_port
+                 sched_bound delta_port cfg_count guard
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
