@@ -1216,13 +1216,14 @@ These interface rules have no top-level test:
 * Write strobes, and a write address and data that arrive apart. The host
   model always writes all four byte lanes with address and data together. The
   ingress and cfg unit test drives both.
-* Counter saturation at 0xFFFFFFFF, which needs 2^32 counts of one error. No
-  test at any level reaches it.
+* Counter saturation at 0xFFFFFFFF, which needs 2^32 counts of one error.
+  The ``cfg_count`` proof of ``make formal`` proves it on qlb_cfg.
 * A count and a COUNTER_CLEAR, or an IRQ source and its clear, in one cycle.
   They need cycle timing that the model does not have. The ingress and cfg
-  unit test checks both.
+  unit test checks both, and the ``cfg_count`` proof proves them.
 * GUARD = 0 standing for 256, and the exact value of GUARD_CNT. The model has
-  no cycles, so slide_guard bounds GUARD_CNT with a G line.
+  no cycles, so slide_guard bounds GUARD_CNT with a G line. The ``guard``
+  proof of ``make formal`` proves the 256 on qlb_ladder_guard.
 * SLIDE_STATUS bits 16 and 23:20, which the model does not follow, so every
   read masks them.
 * A level with more than 65,535 orders or a quantity of 2^48 or more.
