@@ -3,13 +3,18 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each line below was shown with a worked failing
-case, and the architecture was changed to fix it. The last column names the
-top-level case in ``dv/tests/cases`` (run by ``make test``) that exercises the
-fix.
+case, and the architecture was changed where the case needed it.
+
+The last column names the runs that set up the failing case and check the
+behaviour that the fix gives. Each is a make target, with the top-level cases
+of ``dv/tests/cases`` that it runs or the part of a unit test in parentheses.
+A row that has no such run says so with the reason, and then lists the
+related runs. Every run named in the three tables was made on the current
+tree and passed (see the last section).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 8 36 16
+   :widths: 32 8 30 30
 
    * - Failing case
      - Severity
@@ -22,7 +27,7 @@ fix.
      - Book commands ride in the slot of the event they precede, one per feed
        sequence. Sched commands wait in the scheduler for the slot token of
        their event.
-     - dr1_named_commands
+     - make test (dr1_named_commands)
    * - The bid best at 100 empties and a modify moves the same order to 130.
        The search started at the removal returned 99 three cycles later and
        overwrote the best of 130.
@@ -31,87 +36,104 @@ fix.
        after that update, with the leaf write forwarded into its read. Results
        land in update order, so an older search can never overwrite a later
        add.
-     - dr2_best_search, corners
+     - make test (dr2_best_search, corners)
    * - A clear-book reached the best tracker's summary three cycles after an
        add at the same level entered the ladder, which then read the stale
        level and revived it.
      - high
      - The ladder owns the summary flops and leaf RAM and forwards them in its
        read-modify-write. The best tracker keeps a copy for searching.
-     - dr3_clear_after_add
+     - make test (dr3_clear_after_add)
    * - A strike at a rail is dispatched and a second mid arrives before its
        result. The scan still sees the old rail and skips it, so the stale
        result stands.
      - high
      - The rail state becomes none at dispatch and the in-order lane result
        sets it again.
-     - dr4_rail_in_flight, restarts
+     - make test (dr4_rail_in_flight, restarts)
    * - A strike at rail 0 with window 103.6 to 116.8 while the mid jumps from
        100 to 120. It is neither inside the window nor off a rail, so it stays
        at 0 where the true delta is 1.
      - high
      - The rail state records low or high, and a strike is also dirty when
        ln S lies beyond its window on the side away from its rail.
-     - dr5_rail_jump
+     - make test (dr5_rail_jump)
    * - A bank swap after the last mid change at sequence 12 re-emitted strikes
        with sequence 12, and commands had no ordered path to the scheduler.
      - high
      - Every slot sends a token to the scheduler. A command and its event's
        own mid change are one refresh stamped with that event's sequence.
-     - dr6_swap_with_mid, swap_midrefresh, reconfig_load
+     - make test (swap_midrefresh, reconfig_load, dr6_swap_with_mid). The first
+       two swap in slots without a mid change, dr6_swap_with_mid in the slot of
+       one.
    * - A slide with 65,536 entering orders while a fifth of the events are
        price-moving modifies on the sliding side took 163,840 cycles.
      - high
      - Scrubber adds go to a rebuild RAM of their own and a fold pass adds it
-       into the level RAM. Level beats carry two records.
-     - slide_capacity, slide_guard, slide_mixes
+       into the level RAM. Level beats carry two records. Only the fold takes
+       ladder cycles that events also use, and its guard is a listed
+       limitation.
+     - No directed test. slide_capacity slides 40,000 entering orders, which
+       the old design would also have built within the limit of 140,000 cycles
+       at its 2.5 cycles an add, and the budget case of the ladder unit test
+       spreads its events over every book and both sides. Run and passed: make
+       test (slide_capacity, slide_guard, slide_mixes), make unit-ladder
+       (budget).
    * - Two 256-strike chains starting together, or a chain of 136 even and 120
        odd strikes, end after 170 cycles.
      - medium
      - No hardware fix. The figure is stated for one refresh on an idle
        engine, chains share the lanes block by block, and the host balances
        strike parity.
-     - unbalanced_chain, deltas
+     - make test (unbalanced_chain, deltas), make unit-sched (round robin of
+       two chains refreshing at once)
    * - A chain whose only dirty strikes sit in its 16th block scans 15 clean
        blocks first, and its first delta leaves at 51 cycles.
      - high
      - Per-block window unions and non-rail flags in flops, so the scan skips
        clean blocks.
-     - dr9_last_block
+     - make test (dr9_last_block)
    * - Both sides' ladder pipelines read and write one leaf RAM in the same
        cycle during a slide.
      - medium
      - One leaf RAM per side in each copy.
-     - random_books (both sides at full rate), slide_both_sides
+     - make test (slide_both_sides), make unit-ladder (both_sides).
+       random_books does not set this up, because it has no slide.
    * - With random order IDs one hash overflows the 32-entry CAM at about
        14,000 live orders.
      - high
      - Two candidate sets in two halves of 8,192 sets. The model measures the
        capacity for sequential and random IDs (``make capacity``).
-     - errors (full set), ``make capacity``
+     - make test (full_random, errors), make capacity. full_random adds random
+       IDs to one book up to its first refusal, and errors fills both candidate
+       sets of one ID and the CAM. make capacity runs the model only.
    * - A clear-book during a slide left a queued scrubber add, which later
        wrote a phantom level for a dead order.
      - high
      - A clear-book or removal ends the book's slide and drops its rebuild
        state, and each queued add carries the book epoch.
-     - slide_clear_remove, order-table unit test (clear during a build)
+     - make test (walk_clear_queued, walk_remove_readd, slide_clear_remove),
+       make unit-order_table (slides), make unit-ladder (clear_build_and_fold),
+       make unit-ot_addq
    * - A strike removed and re-added in the same slot whose first result equals
        the old last delta emitted nothing, and an in-flight result of the old
        strike could be emitted for the new one.
      - medium
      - The first dispatch after an add is forced out, and an add or removal
        drops every result of its strikes still in the lanes.
-     - dr13_remove_readd
+     - make test (dr13_remove_readd). The strike is added again in the slot
+       after its removal, because one sched command is applied per event.
 
 Second review of the plan
 -------------------------
 
 A second reading of the plan against the requirements gave the cases below.
-Each was turned into a directed top-level case and run on the RTL.
+Each was turned into a directed top-level case and run on the RTL, and most
+also into a case of a unit test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 8 36 16
+   :widths: 32 8 30 30
 
    * - Failing case
      - Severity
@@ -124,7 +146,8 @@ Each was turned into a directed top-level case and run on the RTL.
      - No change was needed. Every occupancy update starts its own pipelined
        search per side, none is cancelled, and results land three cycles later
        in update order.
-     - review_best_cancel, best unit test
+     - make test (review_best_cancel), make unit-best (searches two cycles
+       apart)
    * - A block's windows span 9,000 to 10,500 ticks with every rail low at a mid
        of 8,800. The ask side empties and the book comes back at 10,800. A test
        on the union and the non-rail flags alone skips the block, so all 16
@@ -133,7 +156,7 @@ Each was turned into a directed top-level case and run on the RTL.
      - Already in the design. Each block also keeps the OR of its low rails and
        of its high rails, and is a candidate above its union with a low rail or
        below it with a high rail.
-     - review_block_skip, sched unit test
+     - make test (review_block_skip), make unit-sched (skip jump)
    * - A gap on feed 0 makes books 0 and 1 stale, but the slot token names book
        0 only, so book 1's refresh runs on and its bank swap is applied.
      - high
@@ -141,7 +164,9 @@ Each was turned into a directed top-level case and run on the RTL.
        dispatch could still leave in the cycle its stale-marking token was
        applied, so books that a token makes stale or leaves without a mid are
        now held from that cycle.
-     - review_gap_stale, sched and ingress unit tests
+     - make test (review_gap_stale), make unit-sched (gap), make
+       unit-ingress_cfg (random traffic, where a gap marks both books of feed 0
+       stale)
    * - The window slides up by 2,048 and the next event adds a bid at 4,100 in
        the entering range. The level is quiet until its fold, so the block
        reports the old best bid, uncrossed, and keeps emitting deltas.
@@ -150,7 +175,7 @@ Each was turned into a directed top-level case and run on the RTL.
        beyond that edge when the slide is accepted. Otherwise its entering
        levels are live at once. A side being built reports empty with its window
        flag until it is exact, so the book has no mid.
-     - slide_review_cross
+     - make test (slide_review_cross)
    * - A strike is dispatched at a mid below its window and again at a mid
        inside it. The older result sets the rail low while the newer is in
        flight, a third mid below the window finds the strike clean, and the
@@ -159,14 +184,16 @@ Each was turned into a directed top-level case and run on the RTL.
      - A result sets the rail only if no younger dispatch of its strike is in
        its lane (a 12-cycle history), which replaces the per-strike flight
        counts.
-     - review_rail_overwrite, dr4_rail_in_flight, sched unit test
+     - make test (review_rail_overwrite), make unit-sched (overtaken).
+       dr4_rail_in_flight does not set this up, because its mids never go
+       below, inside and below a window again within a lane latency.
    * - An immediate bank swap rides on a late duplicate (sequence 95 after 100)
        and its refresh is stamped 95.
      - high
      - Already in the design for commands, which are applied only by accepted
        events. A token of a dropped event now also updates no mid and no stamp,
        and an assertion checks that it names no book.
-     - review_old_stamp, sched unit test
+     - make test (review_old_stamp), make unit-sched (dropped)
 
 Review of the landed RTL and the slide design
 ---------------------------------------------
@@ -175,7 +202,7 @@ A reading of the landed RTL, and the design of the window slides, gave these.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 8 36 16
+   :widths: 32 8 30 30
 
    * - Failing case
      - Severity
@@ -188,7 +215,12 @@ A reading of the landed RTL, and the design of the window slides, gave these.
      - Beats land in an issue register or the FIFO, o_ev_tready comes from a
        flop, and the apply logic feeds the order table's input register, so the
        first delta stays within 40 cycles.
-     - ingress unit test (input probe), deltas
+     - No directed test. make unit-ingress_cfg (input probe) shows that
+       o_ev_tready and the slot do not follow the event inputs within a cycle,
+       and make test (deltas) measures the first delta at 39 cycles, but
+       neither would fail with the inputs wired through to the sequence
+       compare. The logic between the event inputs and their first register is
+       timed only in the PORTS section of make synth, which was not run.
    * - Strike state was held three times over in flops (73,765 flop bits in
        qlb_sched and 33,133 in qlb_delta), which needed a frontend unroll limit
        of 65,536.
@@ -196,21 +228,22 @@ A reading of the landed RTL, and the design of the window slides, gave these.
      - One chain bit and a two-bit rail state per strike in qlb_sched only,
        written through decoded per-block enables. The lanes keep only the last-
        delta RAM. The counts fell to 37,158 and 8,573 flop bits.
-     - review_triple_dispatch, dr13_remove_readd, restarts, sched and delta unit
-       tests
+     - make test (review_triple_dispatch, dr13_remove_readd, restarts), make
+       unit-sched, make unit-delta. The flop counts come from Yosys on each
+       unit alone and were not measured again.
    * - No top-level case filled the order table, so the RTL had never run with a
        full table.
      - medium
      - Two cases fill one book, one with random IDs past the first refusal and
        one with sequential IDs to 65,568 live orders, then clear and refill it.
-     - full_random, full_sequential
+     - make test (full_random, full_sequential)
    * - A slide is reported by the ladder four cycles after ingress reports a
        command. A command in the next slot was reported first, so BCMD_DONE held
        the older slide.
      - medium
      - The register block delays the ingress reports by that lag and asserts
        that the two sources never meet.
-     - ingress unit test (slot order)
+     - make unit-ingress_cfg (slot order)
    * - A waiting slide's book is cleared and slid again while another build
        runs, and a queue sized one per book overflows.
      - medium
@@ -218,30 +251,41 @@ A reading of the landed RTL, and the design of the window slides, gave these.
        advances. The ladder sends the next request only after the previous slide
        has ended, so a second walk never adds into a rebuild RAM that is still
        folding.
-     - slide_queued, order-table unit test
+     - make test (walk_two_books, slide_queued), make unit-order_table
+       (slides). walk_two_books clears the waiting book and slides it again
+       during the other book's walk, and slide_queued queues three slides one
+       behind the other.
    * - A dense book stalls the walk behind 65,568 rebuild adds for about 82,000
        cycles. Another book cleared in every slot meanwhile brings its 15-bit
        epoch round, and a retired entry comes back to life.
      - high
      - The retire walk keeps its own index, separate from the slide scan, so
        every set is visited within 16,384 slots.
-     - a_walk_behind and a_epoch_retired in the order-table unit test
+     - No directed test. a_walk_behind and a_epoch_retired are assertions of
+       qlb_order_table and run in every simulation of it, but no test clears a
+       book often enough for its epoch to come round while a walk waits on its
+       adds. make unit-order_table (full_walk) holds a walk behind 65,568 adds
+       for 65,579 cycles and clears no book, and make test (slide_capacity)
+       clears none either.
    * - A side with no update in a slide's slot keeps its best as an offset from
        the old base, so its beats report a price off by the shift.
      - high
      - Both sides' offsets move by the shift when the slide commits.
-     - best unit test, slide_up_down
+     - make unit-best (slide cases), make test (slide_up_down)
    * - Fold and summary updates arrive in the same cycle as an event update of
        the other side, but one search pipeline takes one update a cycle.
      - high
      - One search pipeline and leaf copy per side.
-     - best unit test, best proof (bid and ask)
+     - make unit-best (slide cases, with folds in the cycles of a slot's ops),
+       make formal-best (bid, ask). The proof leaves slides and folds free,
+       but none of its covers reaches a fold, so a fold beside an event update
+       is not shown within its 13 steps.
    * - An entering level passed by the folds while empty and later given an
        order reports a record with no snapshot.
      - low
      - Such a level is live from the pass on, which the interface note now
        states.
-     - slide_mixes
+     - make test (slide_mixes), which reports 46 such levels (passed_untouched)
    * - The other book of the small build restarts twice while the checked
        strike waits, and its blocks take their turns in the block queue. The
        strike is dispatched 9 cycles after its refresh starts, past the stated
@@ -249,12 +293,36 @@ A reading of the landed RTL, and the design of the window slides, gave these.
      - low
      - No RTL change. The bound in the interface note is 9 cycles to dispatch,
        and the bound to the delta port adds the lane and the FIFO wait.
-     - sched_bound proof (cover reaches exactly 9), delta_port proof
+     - make formal-sched_bound (the cover reaches exactly 9), make
+       formal-delta_port
    * - A RESYNC sets a feed's sequence back, or a book is bound again to
        another feed, and a strike of that book leaves with a stamp at or below
        its last one, where the interface note promised a strict rise.
      - low
      - No RTL change. The interface note states the condition under which the
        stamps of a strike rise.
-     - sched_order and delta_stamp proofs, whose environment states the
-       condition
+     - make formal-sched_order, make formal-delta_stamp. Both assume the
+       condition that the interface note states.
+
+Runs behind the tables
+----------------------
+
+We ran every case, unit test and proof named in the tables on the current
+tree, and each passed:
+
+* ``make test`` on the 34 top-level cases named above, on seed 1 as the target
+  runs them, each ending with ``RESULT PASS``;
+* ``make unit-ingress_cfg``, ``make unit-sched``, ``make unit-best``,
+  ``make unit-delta``, ``make unit-ladder``, ``make unit-order_table`` and
+  ``make unit-ot_addq`` at both sizes, with no failed check;
+* ``make capacity``, which places 65,568 orders with sequential IDs and 44,868
+  with random IDs before the first refusal;
+* the prove and cover tasks of ``make formal-best``, ``make formal-sched_order``,
+  ``make formal-delta_stamp``, ``make formal-sched_bound`` and
+  ``make formal-delta_port``.
+
+``make synth``, whose PORTS section times the event inputs, and the Yosys flop
+counts of qlb_sched and qlb_delta were not run again. Three rows have no
+directed test: the slide of 65,536 entering orders under a fifth of
+price-moving modifies, the logic after the event inputs, and an epoch that
+comes round while a walk waits on its adds.
