@@ -497,6 +497,91 @@ number of records and level states it compared. On a copy of the RTL whose
 rebuild RAM adds one to every sum, ``slide_up_down`` stops at its first fold
 snapshot on ``a_level_record``.
 
+Stress cases
+------------
+
+The stress cases of ``dv/model/gen_stress_cases.py`` aim at the places where a
+block like this hangs or loses data. They keep to the timing rules of the soak
+cases, and every expectation comes from the model. Each feed counts its
+sequences from f · 2^32 + 1, except where a case runs a feed to the top of the
+sequence range.
+
+==================  ==========================================================
+Case                Aimed at
+==================  ==========================================================
+stress_trickle      both output ports at 1 to 5 percent ready for thousands of
+                    cycles while events are offered at one every 2 cycles, with
+                    slide builds and bank swaps in flight, then the rate check
+                    with bursts of 16 beats
+stress_cmd_fifos    the book and sched FIFOs of all four feeds filled with
+                    named commands, refused when full or out of order, then
+                    one beat past every named sequence, old, BAD_TYPE and
+                    RESYNC beats, immediate commands behind named ones and a
+                    full sched FIFO behind a delta port at 5 percent
+stress_slide_many   a slide on each of the 16 books in consecutive slots, a
+                    busy refusal, clear-books and removals of queued slides,
+                    a book with one side empty, an empty book, a window with
+                    orders only outside it and shifts of 4,032 ticks up and
+                    down
+stress_reset        reset in a slide walk, 20 cycles into a 256-strike
+                    refresh, for one cycle with both ports at 2 percent and
+                    commands queued, and with one slide building and one
+                    queued, each followed by the register state and trading
+stress_table        four set pairs and the CAM filled back to back, deletes and
+                    adds 0 to 3 cycles apart, one ID on two books, adds into
+                    the entries of a cleared or removed book, and random IDs
+                    confined to 32 set indexes
+stress_wrap         bank generation past 255, sequences up to 2^63 - 1 with
+                    named commands at the top, level totals above 32 bits and
+                    every IRQ source but SLIDE_DONE with a clear behind it
+stress_seq_top      the sequences of stress_wrap, up to 2^64 - 1
+stress_guard        GUARD at 1, at 0 (256 slots) and changed during the folds
+                    of a slide under price-moving modifies, a slide ended by a
+                    clear-book in its own slot, and a removal and add of a
+                    sliding book in the slots after it
+stress_refresh_all  a mid change of a random book in every slot, on 16 books
+                    with a chain each, with the delta port at 2 percent and in
+                    bursts of 16 slots over every book
+==================  ==========================================================
+
+The 140,000-cycle limit of a slide holds at one event every 2 cycles, so a
+slide built behind a stalled level port is given 1,000,000 cycles. That limit
+finds a hang but not a slow build. The counters cannot be brought near 2^32 in
+simulation, and ``o_irq`` is not seen by the testbench, so neither is checked
+here.
+
+We ran each case once on seed 1 with the binary of ``make tb-build``, two at a
+time beside a synthesis and a layout, and judged the runs with the runner of
+``make tb-test``:
+
+==================  =======  ========  ======================================
+Case                Cycles   CPU time  Result
+==================  =======  ========  ======================================
+stress_trickle      76,600   57 s      stops on ``a_dispatch_bound``, passes
+                                       with ``+fv_bound_strike=4095``
+stress_cmd_fifos    23,491   15 s      pass
+stress_slide_many   90,468   66 s      pass
+stress_reset        112,588  80 s      fails on the T line of an earlier
+                                       segment
+stress_table        18,233   12 s      pass
+stress_wrap         48,035   33 s      pass
+stress_seq_top      0        0 s       does not start, level file not
+                                       readable
+stress_guard        90,964   59 s      pass
+stress_refresh_all  43,366   24 s      pass
+==================  =======  ========  ======================================
+
+The three failures are faults of the testbench, and
+``dv/tests/known_issues.txt`` lists them. ``stress_trickle`` stops on the
+simulation form of the dirty-strike bound, which counts the cycles in which the
+stalled consumer holds every delta credit. ``stress_reset`` is failed by the
+level checker, which judges the T line of a slide that completed before a later
+Z line against the last segment. ``stress_seq_top`` cannot be loaded, because
+Verilator's ``$sscanf`` clamps a decimal field at 2^63 - 1, and the same clamp
+would send a wrong sequence from an E line without a message. The other checks
+of ``stress_trickle`` and ``stress_reset`` found no wrong or lost beat and no
+hang, and ``stress_seq_top`` has not run.
+
 Deliberate test bugs
 --------------------
 

@@ -2232,9 +2232,11 @@ def main():
     import gen_cover_cases
     import gen_slide_cases
     import gen_soak_cases
+    import gen_stress_cases
     import gen_walk_cases
     makers = CASES + gen_slide_cases.SLIDE_CASES + gen_soak_cases.SOAK_CASES + gen_cover_cases.COVER_CASES
     makers += gen_walk_cases.WALK_CASES
+    makers += gen_stress_cases.STRESS_CASES
     # Cases are independent and seeded on their own, so they are built in parallel
     with multiprocessing.Pool() as pool:
         for line in pool.imap(build, makers):
