@@ -372,6 +372,7 @@ module qlb_tb_lvl_check
   endfunction
 
   function automatic void start_segment(int index);
+    check_bounds();
     for (int book = 0; book < NUM_BOOKS; book++) begin
       current[book] = -1;
       armed[book]   = 0;
@@ -735,6 +736,17 @@ module qlb_tb_lvl_check
     if (completed(feed, seq)) report_bound(bounds.size() - 1);
   endfunction
 
+  // T lines belong to their reset segment, so they are judged when it ends
+  function automatic void check_bounds();
+    foreach (bounds[i]) begin
+      if (!completed(bounds[i].feed, bounds[i].seq)) begin
+        qlb_tb_pkg::mismatch("slide time", qlb_tb_pkg::stim_line(bounds[i].line),
+                             "a completion record", "nothing", 1'b1);
+      end
+    end
+    bounds.delete();
+  endfunction
+
   function automatic bit completed(int feed, seq_t seq);
     string key;
     key = slide_key(segment, feed, seq);
@@ -828,12 +840,7 @@ module qlb_tb_lvl_check
                              "a completion record", "nothing", 1'b1);
       end
     end
-    foreach (bounds[i]) begin
-      if (!completed(bounds[i].feed, bounds[i].seq)) begin
-        qlb_tb_pkg::mismatch("slide time", qlb_tb_pkg::stim_line(bounds[i].line),
-                             "a completion record", "nothing", 1'b1);
-      end
-    end
+    check_bounds();
     $display("figure level_beats received=%0d snapshots=%0d completions=%0d", received,
              snapshot_total, completions);
     $display("figure slide_tolerance waiting_beats=%0d records_left_out=%0d passed_untouched=%0d",
