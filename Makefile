@@ -63,7 +63,8 @@ lint-regs:
 # build and elab-full is run by hand.
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/small.log -p "read_slang -DQLB_SMALL -DSYNTHESIS -F $(RTL_F) --top qlb_top; script syn/elab_checks.ys"
+	$(YOSYS) -q -l $(BUILD)/elab/small.log -p "read_slang -DQLB_SMALL -DSYNTHESIS -F $(RTL_F) --top qlb_top; script syn/elab_checks.ys; write_json $(BUILD)/elab/small.json"
+	$(PYTHON) syn/event_port.py $(BUILD)/elab/small.json
 
 elab-full:
 	mkdir -p $(BUILD)/elab

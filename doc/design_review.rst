@@ -215,12 +215,15 @@ A reading of the landed RTL, and the design of the window slides, gave these.
      - Beats land in an issue register or the FIFO, o_ev_tready comes from a
        flop, and the apply logic feeds the order table's input register, so the
        first delta stays within 40 cycles.
-     - No directed test. make unit-ingress_cfg (input probe) shows that
-       o_ev_tready and the slot do not follow the event inputs within a cycle,
-       and make test (deltas) measures the first delta at 39 cycles, but
-       neither would fail with the inputs wired through to the sequence
-       compare. The logic between the event inputs and their first register is
-       timed only in the PORTS section of make synth, which was not run.
+     - make elab (event port), which fails if a bit of the event port reaches
+       any logic but multiplexers before the FIFO or the issue register, with
+       the small allowance for i_ev_tvalid and i_ev_tid given in syn/README.rst.
+       It failed on a copy of the RTL whose sequence compare read i_ev_tuser,
+       and on one that loaded the compare results on an accepted beat.
+       make unit-ingress_cfg (input probe) shows that o_ev_tready and the slot
+       do not follow the event inputs within a cycle, and make test (deltas)
+       measures the first delta at 39 cycles. The logic is timed only in the
+       PORTS section of make synth, which was not run.
    * - Strike state was held three times over in flops (73,765 flop bits in
        qlb_sched and 33,133 in qlb_delta), which needed a frontend unroll limit
        of 65,536.
