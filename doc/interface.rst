@@ -445,8 +445,11 @@ chain, 128 even and 128 odd, engine idle
 sustained event rate with no backpressure               one every 2 cycles
 ======================================================  ===================
 
-We budget the path from an event beat to its first delta as follows. The event
-inputs end at the ingress issue register or its FIFO. The compare stage holds
+We budget the path from an event beat to its first delta as follows. TDATA and
+TUSER pass only through multiplexers into the ingress issue register or its
+FIFO. TVALID reaches the FIFO write enables, the issue register's valid and the
+TREADY flop through at most six gates, and TID also reaches the pending RESYNC
+flags through a 2-bit compare. The compare stage holds
 the sequence, command and instrument compares, and the apply logic after it
 feeds the order table's input register directly, so ingress adds 2 cycles.
 

@@ -390,7 +390,10 @@ environment:
 * the small-build bound of 9 cycles does not hold at full size, so the bound
   checker runs with 2,112 cycles, the dispatch time of a 4,096-strike chain
   at two strikes a cycle plus 64. It finds a dirty strike that is never
-  dispatched, not a late one.
+  dispatched, not a late one;
+* the bound assumes a delta consumer that drains, and the consumer model can
+  hold every delta credit for thousands of cycles, so the bound checker does
+  not count the cycles in which the scheduler holds fewer credits than lanes.
 
 Because a Q line ends after 400 idle cycles, the bound checker can only fire
 in a case that leaves the block alone for longer than 2,112 cycles.

@@ -22,7 +22,7 @@ flow is ASAP7 with one clock at 450 MHz.
 
 - Normalized order events on a 128-bit AXI4-Stream port, one event a beat
   (add, modify, delete, execute, clear-book) with feed sequence, instrument and
-  side in TUSER, from four feeds. Every input of the port ends at a flop.
+  side in TUSER, from four feeds. The beat's data ends at a flop without logic.
 - Per-feed sequence check with gap, old and duplicate detection, and a
   16-entry (feed, instrument) subscription filter.
 - Order table of two 8,192-set halves of 4 ways, each hashed by its own XOR
