@@ -50,7 +50,8 @@ flow is ASAP7 with one clock at 450 MHz.
   it changes, on a 128-bit AXI4-Stream port.
 - AXI4-Lite registers with shadow and active parameter banks per underlier,
   8-bit bank generations in every delta beat, commands at a named feed
-  sequence, saturating error counters and an interrupt.
+  sequence, saturating error counters, an interrupt and a read-only VERSION
+  register.
 
 The ports, formats, arithmetic and registers are specified in
 `doc/interface.rst`. The C register header is `sw/include/qlb_regs.h`.
@@ -72,6 +73,7 @@ The ports, formats, arithmetic and registers are specified in
 | syn/ | ASAP7 synthesis, timing and elaboration scripts, and the layout config in `syn/pnr/` |
 | doc/ | interface, design review and testbench notes |
 | sw/include/ | register header |
+| scripts/ | generators of the two constant tables and the register-map check |
 
 ## Running
 
@@ -89,11 +91,11 @@ case files").
 
 | Target | What it runs |
 | --- | --- |
-| make lint | Verilator -Wall and slang on the full and the small build |
+| make lint | Verilator -Wall and slang on the full and the small build, Verible's format on every RTL file (`lint-format`), and the register maps of the interface note, the header and qlb_cfg against each other (`lint-regs`) |
 | make test | unit testbenches and every top-level case in `dv/tests/cases` on the plain testbench build |
 | make unit | the unit testbenches alone (the add queue's among them), with the event, slide and full-table parts of the full-size order-table test run side by side |
 | make cov-test | the per-case results and worst figures of the last `make coverage` run |
-| make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors) |
+| make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors), and `syn/event_port.py` checks what every event input bit passes through before its first flop |
 | make elab-full | the same on the full-size build, by hand (over 25 minutes) |
 | make coverage | line and branch coverage of the RTL and the hit count of every cover point of the test plan, over every top-level case |
 | make cases | writes the cases from the model (run first by `make test` and `make coverage`) |
