@@ -73,12 +73,16 @@ tree and passed (see the last section).
        into the level RAM. Level beats carry two records. Only the fold takes
        ladder cycles that events also use, and its guard is a listed
        limitation.
-     - No directed test. slide_capacity slides 40,000 entering orders, which
-       the old design would also have built within the limit of 140,000 cycles
-       at its 2.5 cycles an add, and the budget case of the ladder unit test
-       spreads its events over every book and both sides. Run and passed: make
-       test (slide_capacity, slide_guard, slide_mixes), make unit-ladder
-       (budget).
+     - make test (slide_full_entering). One book holds 65,500 orders with
+       sequential IDs, 65,404 of them asks in the 2,048 ticks that enter when
+       the window slides up, and 70,000 events follow the slide at one every 2
+       cycles, 14,096 of them price-moving modifies of asks. Its T line bounds
+       the completion at 140,000 cycles, which the old design would miss at
+       2.5 cycles an add (163,510 cycles for these orders), and its S line
+       checks o_ev_tready for the whole slide. It measured 70,464 cycles with
+       no fall and GUARD_CNT 0. With the T limit cut to 50,000 the same case
+       fails as late. Also make test (slide_capacity, slide_guard,
+       slide_mixes) and make unit-ladder (budget).
    * - Two 256-strike chains starting together, or a chain of 136 even and 120
        odd strikes, end after 170 cycles.
      - medium
@@ -312,6 +316,9 @@ tree, and each passed:
 
 * ``make test`` on the 34 top-level cases named above, on seed 1 as the target
   runs them, each ending with ``RESULT PASS``;
+* slide_full_entering, added after that run, alone through ``run_cases.py``
+  (the runner of ``make test``) on the ``make tb-build`` binary of the same
+  RTL, on seed 1, ending with ``RESULT PASS``;
 * ``make unit-ingress_cfg``, ``make unit-sched``, ``make unit-best``,
   ``make unit-delta``, ``make unit-ladder``, ``make unit-order_table`` and
   ``make unit-ot_addq`` at both sizes, with no failed check;
@@ -322,7 +329,8 @@ tree, and each passed:
   ``make formal-delta_port``.
 
 ``make synth``, whose PORTS section times the event inputs, and the Yosys flop
-counts of qlb_sched and qlb_delta were not run again. Three rows have no
-directed test: the slide of 65,536 entering orders under a fifth of
-price-moving modifies, the logic after the event inputs, and an epoch that
-comes round while a walk waits on its adds.
+counts of qlb_sched and qlb_delta were not run again. Two rows have no
+directed test: the logic after the event inputs, and an epoch that comes
+round while a walk waits on its adds. The old design of the slide row was
+never built, so its 163,510 cycles are computed from its 2.5 cycles an add,
+not measured.

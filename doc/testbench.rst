@@ -346,6 +346,29 @@ Some points are weaker than their names:
 * The running-refresh and in-flight windows are fixed cycle counts, so a point
   that uses them can count a refresh that has just ended.
 
+The case of ``dv/model/gen_review_cases.py`` was added for the design-review
+row of a slide with 65,536 entering orders, which had no test that would fail
+without its fix. ``slide_full_entering`` fills one book with 65,500 orders of
+sequential IDs, 65,404 of them asks in the 2,048 ticks above the window, and
+slides the window up by 2,048. 70,000 events then arrive at one every 2 cycles
+on that book. A fifth of them move an ask to another price, which takes both
+ask ladder cycles of its slot. Orders are deleted and added again one at a
+time. With more of them deleted at once, an earlier re-add can take the way a
+later one needs, and the model then refuses it. The T line bounds the completion record at 140,000 cycles, and the
+S line checks ``o_ev_tready`` from the slide to the end of the traffic, past
+the completion.
+
+We ran it on the ``make tb-build`` binary on seed 1, once through
+``run_cases.py`` and once directly with the same plusargs, on the shared
+machine. Both runs passed with the figures below, and GUARD_CNT read 0. A
+copy with its T limit cut to 50,000 failed with ``slide late``.
+
+===================  =======  =======  =============  =============
+Case                 Events   Cycles   Slide          CPU time
+===================  =======  =======  =============  =============
+slide_full_entering  135,500  280,936  70,464 cycles  190 s, 199 s
+===================  =======  =======  =============  =============
+
 Best and commit checkers in the testbench
 -----------------------------------------
 
@@ -1181,8 +1204,8 @@ Trace
        wraps it. The bank checker of the delta_bank proof runs in every case.
    * - Use case 3: slide within 140,000 cycles at full load, no input stall,
        top of book exact
-     - slide_capacity and slide_mixes (T and S lines), slide_guard (the
-       guard's empty slots, bounded by a G line)
+     - slide_full_entering, slide_capacity and slide_mixes (T and S lines),
+       slide_guard (the guard's empty slots, bounded by a G line)
    * - Use case 4: sequence gaps, unknown IDs, double deletes, a full table
      - errors, review_gap_stale, cover_sequences, full_random,
        full_sequential, release_books

@@ -2234,11 +2234,13 @@ def main():
     import gen_cover_cases
     import gen_quiet_cases
     import gen_release_cases
+    import gen_review_cases
     import gen_slide_cases
     import gen_soak_cases
     import gen_walk_cases
     makers = CASES + gen_slide_cases.SLIDE_CASES + gen_soak_cases.SOAK_CASES + gen_cover_cases.COVER_CASES
     makers += gen_walk_cases.WALK_CASES + gen_quiet_cases.QUIET_CASES + gen_release_cases.RELEASE_CASES
+    makers += gen_review_cases.REVIEW_CASES
     # Cases are independent and seeded on their own, so they are built in parallel
     with multiprocessing.Pool() as pool:
         for line in pool.imap(build, makers):
