@@ -642,37 +642,31 @@ finds a hang but not a slow build. The counters cannot be brought near 2^32 in
 simulation, and ``o_irq`` is not seen by the testbench, so neither is checked
 here.
 
-We ran each case once on seed 1 with the binary of ``make tb-build``, two at a
+We ran each case once on seed 1 with the binary of ``make tb-build``, four at a
 time beside a synthesis and a layout, and judged the runs with the runner of
 ``make tb-test``:
 
 ==================  =======  ========  ======================================
 Case                Cycles   CPU time  Result
 ==================  =======  ========  ======================================
-stress_trickle      76,600   57 s      stops on ``a_dispatch_bound``, passes
-                                       with ``+fv_bound_strike=4095``
+stress_trickle      87,456   65 s      pass
 stress_cmd_fifos    23,491   15 s      pass
 stress_slide_many   90,468   66 s      pass
-stress_reset        112,588  80 s      fails on the T line of an earlier
-                                       segment
+stress_reset        112,588  69 s      pass
 stress_table        18,233   12 s      pass
 stress_wrap         48,035   33 s      pass
-stress_seq_top      0        0 s       does not start, level file not
-                                       readable
+stress_seq_top      13,905   9 s       pass
 stress_guard        90,964   59 s      pass
 stress_refresh_all  43,366   24 s      pass
 ==================  =======  ========  ======================================
 
-The three failures are faults of the testbench, and
-``dv/tests/known_issues.txt`` lists them. ``stress_trickle`` stops on the
-simulation form of the dirty-strike bound, which counts the cycles in which the
-stalled consumer holds every delta credit. ``stress_reset`` is failed by the
-level checker, which judges the T line of a slide that completed before a later
-Z line against the last segment. ``stress_seq_top`` cannot be loaded, because
-Verilator's ``$sscanf`` clamps a decimal field at 2^63 - 1, and the same clamp
-would send a wrong sequence from an E line without a message. The other checks
-of ``stress_trickle`` and ``stress_reset`` found no wrong or lost beat and no
-hang, and ``stress_seq_top`` has not run.
+No case found a wrong or lost beat or a hang. Three cases first failed on
+faults of the testbench, which were fixed, and the figures above are from the
+fixed testbench. The simulation form of the dirty-strike bound counted the
+cycles in which a stalled consumer held every delta credit (stress_trickle),
+the level checker judged the T line of a slide that completed before a later Z
+line against the last segment (stress_reset), and ``$sscanf`` clamped the
+decimal sequences at 2^63 - 1 (stress_seq_top).
 
 Deliberate test bugs
 --------------------

@@ -174,25 +174,40 @@ from a refresh start to the delta port that the interface note states.
 
 ## Known issues
 
-| Issue | Reason |
-| --- | --- |
-| The walk cases cannot see the add queue's depth | The slide walk cases aim at the rebuild add queue from the ports, and only walk_clear_queued is built to clear its book while the queue is full. Nothing at the ports shows the depth, so the full and empty queue and its epoch drops are checked directly by `make unit-ot_addq`. |
-| The guard stalls the input | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty. slide_guard measured 87 empty slots for 171 folds (142 stall cycles). This is the only input stall a slide causes. |
-| A side can report empty during a slide | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. |
-| A side's window flag can trail its last fold by two cycles | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. Those slots are still ahead of the completion record, where the interface note allows a waiting side. |
-| Corners that no directed test forces | A slide dropped in the cycle of a rebuild add was hit 5 times in the small ladder unit test and never at full size. The drop and arm decode rely on the active and the oldest waiting book being pending, which assertions check in simulation only. A scheduler host write no longer checks a dispatch in its own cycle, because the lane reads its parameters a cycle later, and no test aims at that cycle. The soak generator assumes a slide cannot finish within 150 cycles of its slot and a command leaves its FIFO within 100 idle cycles. |
-| Command reports rely on a fixed lag | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
-| The order-table unit test does not see where a build starts after a clear ended the one before | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
-| The dirty-strike bound checker cannot fire on the suite | In the testbench `qlb_fv_sched_bound` follows one strike with the full-size bound of 2,112 cycles, and no case keeps a book quiet that long (every Q line waits 400 cycles). A probe case with a longer wait caught a planted fault that never dispatches strike 0, but that case is not in the suite. |
-| Two long cases are near the runner's time-out | full_random and full_sequential need 270 to 300 s of processor time each, and took 501 and 529 s of wall time at a load average of 15 to 22, against the 900 s limit of `run_cases.py`. A more loaded machine can time them out, which fails the run. |
-| Full-size elaboration is outside CI | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
-| The level proof does not reach a slide's folds | `level` is bounded at 13 steps, the most that decides within the CI budget (step 13 alone ran over 10 minutes with yices, and bitwuzla and boolector were no faster). A slide accepted in the first slot is still in its walk at step 13, so rebuild adds, quiet sums and folds are checked only by the same checker bound into the testbench, which tracks every level of every case. Its cover task reaches a fold at step 25. No assumption removes a feature. |
-| Stamp order and the dirty-strike bound are each two proofs | `sched_order` and `delta_stamp`, and `sched_bound` and `delta_port`, are joined at the dispatch port, because a run of qlb_sched and qlb_delta together did not reach a second beat of a strike within 5 minutes. `delta_bank` starts at the scheduler's host write port, because with qlb_cfg and its AXI4-Lite handshakes in the model its cover was not reached within 28 steps. The bound holds for a refresh that starts with the delta unit idle and no sched command queued, while the host is quiet (`m_quiet`), and is checked for refreshes that start by step 14. In the testbench the bound checker follows one strike (`+fv_bound_strike`) with the full-size bound of a 4,096-strike chain, so it finds a strike that is never dispatched, not a late one. |
-| Formal proofs that read internal signals | The best, commit, level and delta checkers read a few internal signals of their units through `bind`, so a rename there must be followed in the checker. The best proof cuts the level and snapshot FIFO storage, so the bests and flags of a beat at the level port are not in it. The commit proof takes the sequence verdict and subscription match from the slot, and a FULL refusal from the table's count. |
-| Place and route does not close | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,214 cells with 50 register-file macros (`make gl-synth`), so `make pnr` lays the block out unit by unit. Two attempts were made at `qlb_ladder`. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there before it could finish. After global route, with estimated parasitics, it had setup slack 387.6 ps and hold slack 57.7 ps at WC, and 1,189.1 ps and 11.5 ps at BC (27,751 cells, 18 macros, utilization 40.8%). Only `qlb_mid_log` has closed (`make pnr-qlb_mid_log`, 2 h 15 min, 7.8 GB in the detailed router). `qlb_cfg` was stopped in global route, and the other five units have not been laid out. The order table is now 59,887 cells at this size and was not tried. See `syn/README.rst`. |
-| RAM wire share is known only up to global route | From the second ladder layout at the reduced size, before placement and after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
-| The netlist is tested on one case in Icarus only | `make xcheck-gl` runs `reduced_basic` on the netlist from X and judges every beat against the model and the RTL run, but the slide rules of the top-level checkers are not applied (that case has no slide), and the L, F and C rules are never exercised. The RTL run goes through the same Yosys front end as synthesis, so only the model check would catch a front-end fault common to both. `make gl-test` (Verilator on the netlist) did not finish elaborating an earlier 358,355-cell netlist in 50 minutes and was not tried on the current one. |
-| The four-state check runs at the reduced size, and on the RTL through Yosys | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
-| The model fails on unknown books at the reduced size | A read of BOOK_STATE or BOOK_CNT for a book at or above NUM_BOOKS raises an IndexError in the model, where the RTL returns 0. The reduced case reads books 0 and 1 only. |
-| make mutants | With 4 jobs it ran in 931 s in CI beside the other targets, and in 867 s with a synthesis and a layout also running. The unit builds take most of each mutant's 14 to 127 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
-| Some cover points use fixed windows | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
+No known issue corrupts data or hangs the block. The first column of each row
+says whether it misses one of the customer's requirements.
+
+### Limitations of the design
+
+| Issue | Misses a requirement | Figure and reason |
+| --- | --- | --- |
+| The guard stalls the input | yes, the "no input stall" of a window slide (use case 3), under this traffic only | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty, and the input FIFO fills at one event every 2 cycles. slide_guard measured «GUARD» (make test). This is the only input stall a slide causes. slide_capacity never stalled, and slide_full_entering, where a fifth of the events are such modifies, left no slot empty. |
+| A side can report empty during a slide | yes, "top of book stays exact throughout" (use case 3), for the side being built | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. The flag tells the consumer that the side is not exact. |
+| A side's window flag can trail its last fold by two cycles | no, the interface note allows a waiting side until the completion record | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. |
+| Random order IDs fill the table before 65,536 orders | yes, 65,536 live orders, for random IDs | make capacity places «CAPR» orders with random IDs and «CAPS» with sequential IDs before the first refusal. An order can go only to its set in each half, and a set holds 4 ways, as the specified 16,384 sets of 4 ways and 32-entry CAM give. A refused add is counted as FULL and marks the book stale, as use case 4 asks. |
+| Command reports rely on a fixed lag | no | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
+| Reserved sched kinds are accepted | no, the interface note reserves them | Kinds 5 to 7 of SCMD_PUSH are queued, do nothing and report status OK. |
+
+### Implementation
+
+| Issue | Misses a requirement | Figure and reason |
+| --- | --- | --- |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for one unit only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is «GLCELLS» cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. «PNRMID» Two attempts were made at `qlb_ladder` on an earlier tree with the same ladder RTL. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). The other six units have not been laid out. See `syn/README.rst`. |
+| RAM wire share is known only up to global route | no | From the second ladder layout, after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
+| Full-size elaboration is outside CI | no | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
+
+### Verification
+
+| Issue | Misses a requirement | Reason |
+| --- | --- | --- |
+| The netlist is tested on one case in Icarus only | no | `make xcheck-gl` runs `reduced_basic` on the netlist from X and judges every beat against the model and the RTL run, but the slide rules of the top-level checkers are not applied (that case has no slide), and the L, F and C rules are never exercised. The RTL run goes through the same Yosys front end as synthesis, so only the model check would catch a front-end fault common to both. `make gl-test` (Verilator on the netlist) did not finish elaborating an earlier 358,355-cell netlist in 50 minutes and was not run on this release. |
+| The four-state check runs at the reduced size, and on the RTL through Yosys | no | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
+| The level proof does not reach a slide's folds | partly, the proof "a symbolic level's aggregate equals the sum of its live orders" is bounded and leaves out folds | `level` is bounded at 13 steps, the most that decides within the CI budget (step 13 alone ran over 10 minutes with yices, and bitwuzla and boolector were no faster). A slide accepted in the first slot is still in its walk at step 13, so rebuild adds, quiet sums and folds are checked only by the same checker bound into the testbench, which tracks every level of every case. Its cover task reaches a fold at step 25. No assumption removes a feature. |
+| Stamp order and the dirty-strike bound are each two proofs | no, together they give the stated bound | `sched_order` and `delta_stamp`, and `sched_bound` and `delta_port`, are joined at the dispatch port, because a run of qlb_sched and qlb_delta together did not reach a second beat of a strike within 5 minutes. `delta_bank` starts at the scheduler's host write port, because with qlb_cfg and its AXI4-Lite handshakes in the model its cover was not reached within 28 steps. The bound holds for a refresh that starts with the delta unit idle and no sched command queued, while the host is quiet (`m_quiet`), and is checked for refreshes that start by step 14. In the testbench the bound checker follows one strike a case (strike 0, or the one in the case's plusargs file) with the full-size bound of a 4,096-strike chain and does not count cycles in which the delta consumer holds the credits, so it finds a strike that is never dispatched, not a late one. The quiet cases keep the block idle long enough for it to fire, and a planted fault that never dispatches the followed strike fails both of them. |
+| Formal proofs that read internal signals | no | The best, commit, level, delta and cfg_count checkers read a few internal signals of their units through `bind`, so a rename there must be followed in the checker. The best proof cuts the level and snapshot FIFO storage, so the bests and flags of a beat at the level port are not in it. The commit proof takes the sequence verdict and subscription match from the slot, and a FULL refusal from the table's count. |
+| Corners that no directed test forces | no | A slide dropped in the cycle of a rebuild add was hit 5 times in the small ladder unit test and never at full size. The drop and arm decode rely on the active and the oldest waiting book being pending, which assertions check in simulation only. A scheduler host write no longer checks a dispatch in its own cycle, because the lane reads its parameters a cycle later, and no test aims at that cycle. The soak generator assumes a slide cannot finish within 150 cycles of its slot and a command leaves its FIFO within 100 idle cycles. |
+| The order-table unit test does not see where a build starts after a clear ended the one before | no | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
+| The walk cases cannot see the add queue's depth | no | The slide walk cases aim at the rebuild add queue from the ports, and only walk_clear_queued is built to clear its book while the queue is full. Nothing at the ports shows the depth, so the full and empty queue and its epoch drops are checked directly by `make unit-ot_addq`. |
+| Interface rules the top-level host cannot drive | no | The host model writes all four byte lanes with address and data together and never backpressures a response, and the model has no cycles. Write strobes, split address and data, `o_irq`'s value, and a count or IRQ source meeting its clear are therefore tested by `make unit-ingress_cfg` and the `cfg_count` proof, and counter saturation and GUARD = 0 by the `cfg_count` and `guard` proofs only. SLIDE_STATUS bits 16 and 23:20 are not followed by the model and are masked in every read. A level with more than 65,535 orders or a quantity of 2^48 or more has no test. |
+| make mutants | no | «MUT» `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| Some cover points use fixed windows | no | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
