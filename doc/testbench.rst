@@ -650,14 +650,14 @@ time beside a synthesis and a layout, and judged the runs with the runner of
 Case                Cycles   CPU time  Result
 ==================  =======  ========  ======================================
 stress_trickle      87,456   65 s      pass
-stress_cmd_fifos    23,491   15 s      pass
-stress_slide_many   90,468   66 s      pass
+stress_cmd_fifos    23,491   13 s      pass
+stress_slide_many   90,468   56 s      pass
 stress_reset        112,588  69 s      pass
 stress_table        18,233   12 s      pass
 stress_wrap         48,035   33 s      pass
 stress_seq_top      13,905   9 s       pass
 stress_guard        90,964   59 s      pass
-stress_refresh_all  43,366   24 s      pass
+stress_refresh_all  43,366   29 s      pass
 ==================  =======  ========  ======================================
 
 No case found a wrong or lost beat or a hang. Three cases first failed on
