@@ -111,40 +111,41 @@ case files").
 
 ## Measured results
 
-Figures from the top-level cases come from `make test`, which prints the worst
-of each figure over all cases after the per-case lines. The model figures come
-from the Python reference model.
+Every figure below was measured on the release tree by the target in its last
+column. The top-level figures come from `make tb-test`, which prints the worst
+of each figure over all cases after the per-case lines, and the coverage run of
+`make ci` gives the same figures. The model figures come from the Python
+reference model.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| event beat to first delta, event inputs registered | at most 40 cycles | 39 cycles, the worst over every case that measures it | make test |
-| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 166 cycles | make test (deltas, restarts) |
-| chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | 174 cycles | make tb-test (unbalanced_chain) |
-| chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | 238 cycles | make tb-test (unbalanced_chain) |
-| sustained input with no backpressure | one event every 2 cycles | o_ev_tready never fell | make test (random_books, dr1_named_commands, reconfig_load) |
-| maximum delta error, sigma*sqrt(T) >= 0.005 | at most 1.0e-4 | 3.4e-5 on the deltas received | make test |
-| maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
-| orders in one book before the first refusal, sequential IDs | | 65,568 | make capacity |
-| orders in one book before the first refusal, random IDs | | 44,868 | make capacity |
-| RTL line and branch coverage of the top-level cases | 90% | lines 98.4% (689 of 700), branches 95.8% (1,021 of 1,066), over 55 cases | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors, 931 s with 4 jobs | make mutants |
-| functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
-| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,332.0 ps (cfg), every unit mapped with the flow's speed script | make synth SYN_TOP=<unit> |
-| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,366,219 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder) | make synth |
-| per-strike state in flops, full size | | qlb_sched 37,158 flop bits (was 73,765) before the block owner copies, which add 4,352; qlb_delta 8,573 (was 33,133) | Yosys proc, flatten and opt on each unit alone |
-| window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make test (slide_capacity) |
-| slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
-| rebuild add queue against its own cycle model | | 145,304 checks at full size and 140,586 at the small size, 0 failed | make unit-ot_addq |
-| order table at the reduced size | | 59,887 cells with 20 macros (115,060 before the add queue was split into banks) | make pnr-synth-qlb_order_table |
-| plain testbench build | within 10 minutes | 6 min 59 s with 8 compile jobs at a load average of 11 to 17 (the coverage build 9 min 30 s) | make tb-build, make cov-build |
-| slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots for 171 folds | make test (slide_guard) |
-| reduced-size case on the RTL | | 1 passed, 0 failed (216 level beats, 138 deltas, 10,721 cycles) | make reduced-test |
+| event beat to first delta, event inputs registered | at most 40 cycles | «FIRST» cycles, the worst over every case that measures it | make tb-test |
+| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | «CHAIN256» cycles | make tb-test (deltas, restarts) |
+| chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | «UNB1» cycles | make tb-test (unbalanced_chain) |
+| chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | «UNB2» cycles | make tb-test (unbalanced_chain) |
+| sustained input with no backpressure | one event every 2 cycles | o_ev_tready never fell | make tb-test (random_books, dr1_named_commands, reconfig_load, release_bursts) |
+| maximum delta error, sigma*sqrt(T) >= 0.005 | at most 1.0e-4 | «ERR» on the deltas received | make tb-test |
+| maximum delta error over 195,167 model draws | at most 1.0e-4 | «ACC» | make accuracy |
+| orders in one book before the first refusal | 65,536 live orders | «CAPS» with sequential IDs, «CAPR» with random IDs | make capacity |
+| window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | «SLIDECAP» cycles, o_ev_tready never fell | make tb-test (slide_capacity) |
+| window slide with 65,404 entering orders, a fifth of the events price-moving modifies on the sliding side | at most 140,000 cycles, no input stall | «SLIDEFULL» cycles, o_ev_tready never fell | make tb-test (slide_full_entering) |
+| slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | «GUARD» | make tb-test (slide_guard) |
+| slide walk of a full table | | «WALK» | make unit-order_table |
+| rebuild add queue against its own cycle model | | «ADDQ» | make unit-ot_addq |
+| RTL line and branch coverage of the top-level cases | 90% | «COV» | make coverage |
+| functional cover points of the test plan | every point hit, or listed with its reason | «COVPTS» | make coverage |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | «MUT» | make mutants |
+| formal proofs | every proof passes | «FORMAL» | make formal |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script | make synth |
+| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
+| event inputs before their first flop | data bits through multiplexers only | every bit passes, deepest i_ev_tvalid path 6 cells | make elab |
+| plain testbench build | within 10 minutes | «TBBUILD» | make tb-build |
+| reduced-size case on the RTL | | «REDUCED» | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
-| control outputs known after reset from X, synthesized netlist, reduced size | every control output known | the same, on 241,214 cells with 50 macros | make xcheck-gl |
-| netlist against the RTL run and the model, reduced size | the RTL run's beats, cycle included, and every beat and register read as the model expects | 802 beat lines the same as make xcheck-rtl (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses, 10,726 cycles) and all as expected, worst delta error 3.1e-5 | make xcheck-gl |
-| the netlist comparison with one gate of the level path changed | fails | failed at the first level beat, cycle 85 (best bid 1101 for 1100) | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC. qlb_ladder was stopped in its detailed route, and the other six units have no layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ladder |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 30 min 41 s on the 8-core machine with a reduced-size test beside it, 55 passed, 0 failed (44 min 26 s on an earlier tree beside a synthesis and a layout) | .ci/run |
+| netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | «XGL» | make gl-synth, make xcheck-gl |
+| the netlist comparison with one gate of the level path changed | fails | «XFAULT» | make xcheck-fault |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | «PNR» | make pnr-qlb_mid_log, make pnr-qlb_ingress |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | «CI» | .ci/run |
 
 ## Formal proofs
 
@@ -168,6 +169,8 @@ results are those of `make formal` in the CI run on the final tree.
 | delta_stamp | each strike's stamps strictly increase at the delta port under those rules, backpressure free | qlb_delta | bounded, depth 21 | pass, cover reached |
 | sched_bound | a dirty strike is dispatched within 9 cycles of its refresh start | qlb_sched | bounded, depth 24 | pass, cover reaches exactly 9 |
 | delta_port | a result reaches the change filter 13 cycles after dispatch, and its beat leaves within 4(n + 1) cycles with ready once in 4 | qlb_delta | bounded, depth 25 | pass, covers reached |
+| cfg_count | every error counter saturates at 0xFFFFFFFF and clears on COUNTER_CLEAR, a count meeting a clear leaves 0, an IRQ source beats its clear, and o_irq is the enabled status | qlb_cfg | k-induction, depth 6 | pass, covers reached from reset and from a free state |
+| guard | a slot is left empty after GUARD slots without a free ladder cycle, and GUARD = 0 counts 256 | qlb_ladder_guard | k-induction, depth 6 | pass, covers reached |
 
 sched_bound and delta_port together give the bound of 22 + K(n + 1) cycles
 from a refresh start to the delta port that the interface note states.
