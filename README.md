@@ -18,6 +18,36 @@ flow is ASAP7 with one clock at 450 MHz.
                                               └──► delta AXIS
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block, and its VERSION register (0x03C) reads
+0x00010000. Every feature of the customer's requirements is in the RTL and is
+tested at the top level. "Requirement trace" in the testbench note names the
+cases of each requirement, and the few interface rules that the top-level host
+model cannot drive (write strobes, `o_irq`'s value, counter saturation) are
+tested by a unit testbench and two proofs. No data corruption or hang is known.
+Three limitations miss a requirement, each under a stated condition, and are
+listed first under Known issues with their figures:
+
+- the slide guard can stall the input when every slot carries a price-moving
+  modify on the side being folded;
+- a side being built by a slide reports empty, with its window flag, until its
+  entering levels are exact;
+- random order IDs fill the table before 65,536 orders, at «CAPR».
+
+The block is timed at 450 MHz in ASAP7 before placement as a whole, with
+265.9 ps of slack, and after routing for `qlb_mid_log` only, because the other
+units have no closed layout.
+
+| Part | Content |
+| --- | --- |
+| RTL | `rtl/qlb.f`: the eight units with their submodules, the package, the RAM wrapper and its ASAP7 mapping |
+| Interface | `doc/interface.rst` and the C header `sw/include/qlb_regs.h`, which `make lint-regs` checks against each other and against qlb_cfg |
+| Verification | the reference model, «NCASES» top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
+| Implementation | the ASAP7 synthesis and timing flow and the layout config of the reduced build |
+
+Every figure under Measured results was measured on this tree.
+
 ## Features
 
 - Normalized order events on a 128-bit AXI4-Stream port, one event a beat
