@@ -261,12 +261,15 @@ A reading of the landed RTL, and the design of the window slides, gave these.
      - high
      - The retire walk keeps its own index, separate from the slide scan, so
        every set is visited within 16,384 slots.
-     - No directed test. a_walk_behind and a_epoch_retired are assertions of
-       qlb_order_table and run in every simulation of it, but no test clears a
-       book often enough for its epoch to come round while a walk waits on its
-       adds. make unit-order_table (full_walk) holds a walk behind 65,568 adds
-       for 65,579 cycles and clears no book, and make test (slide_capacity)
-       clears none either.
+     - make unit-order_table (epoch_wrap). A full book 0 holds its walk
+       behind 65,562 adds for 65,572 cycles. Book 1 has six orders in set
+       indices 1 to 3, which the scan passes in its first steps, and is
+       cleared in each of the next 32,768 slots, so its epoch is back at
+       theirs while the walk still waits. A modify, delete or execute of each
+       old ID must then give UNKNOWN, and an add of it must be placed as a new
+       order. On a copy of qlb_order_table whose retire steps read the scan
+       index during a build, a_walk_behind stops the part, and with the
+       assertions let run on, every old ID is found again.
    * - A side with no update in a slide's slot keeps its best as an offset from
        the old base, so its beats report a price off by the shift.
      - high

@@ -15,7 +15,8 @@ TB=dv/unit/order_table/tb_order_table.sv
 OPT="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # BUILD
-# UNIT_SIZES picks the builds, for example small alone
+# UNIT_SIZES picks the builds, for example small alone, and BUILD_JOBS the
+# compile jobs of each (all cores when unset)
 sizes=${UNIT_SIZES:-full small}
 pids=()
 for build in $sizes; do
@@ -23,7 +24,7 @@ for build in $sizes; do
   [ "$build" = small ] && def="-DQLB_SMALL"
   dir=$OUT/tb_$build
   mkdir -p "$dir"
-  verilator --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 0 \
+  verilator --binary --timing --assert --x-assign unique --x-initial unique --build-jobs "${BUILD_JOBS:-0}" \
     --output-split-cfuncs 3000 -MAKEFLAGS "$OPT" -Wno-fatal -Wno-lint -Wno-style $def -Mdir "$dir" --top-module tb_order_table \
     -o tb $RTL $TB >"$dir/build.log" 2>&1 &
   pids+=($!)
@@ -40,10 +41,10 @@ done
 [ $rc -eq 0 ] || exit 1
 
 # RUN
-# The full size runs its three parts side by side, each from reset with its
+# The full size runs its four parts side by side, each from reset with its
 # own checks. The small size runs them in one sequence.
 runs=""
-[[ " $sizes " == *" full "* ]] && runs="full:events full:slides full:full_walk"
+[[ " $sizes " == *" full "* ]] && runs="full:events full:slides full:full_walk full:epoch_wrap"
 [[ " $sizes " == *" small "* ]] && runs="$runs small:all"
 pids=()
 for run in $runs; do

@@ -10,6 +10,9 @@ module tb_order_table;
   localparam int HOT_BOOKS = (NUM_BOOKS < 4) ? NUM_BOOKS : 4;
   localparam int LATENCY = 4;  // slot to o_meta, as built
   localparam int WRAP_CLEARS = (1 << EPOCH_W) / 2 + 64;  // slots of two epoch steps each
+  localparam int WRAP_SETS = 3;  // set indices from 1 that hold orders of the cleared book
+  localparam int WRAP_ORDERS = 2 * WRAP_SETS;
+  localparam int WRAP_LEAD = 16;  // clears before those orders, so the wrap falls inside the run
   localparam int CAPACITY = NUM_SETS * NUM_WAYS + CAM_DEPTH;
   // Walk figure: every set index at one walk step a slot, then every entry at one add a cycle
   localparam int WALK_BUDGET = 2 * HALF_SETS + CAPACITY;
@@ -437,6 +440,7 @@ module tb_order_table;
   bit         tb_pending  [NUM_BOOKS];  // the ladder holds a slide of the book
   int         ck_epoch    [NUM_BOOKS];
   order_t     ck_orders   [    key_t];
+  int         ck_count    [NUM_BOOKS];  // keys of each book in ck_orders
 
   // Starts of the next build, an arc of scan_len set indices from scan_lo
   int         scan_lo;
@@ -481,6 +485,8 @@ module tb_order_table;
   longint       walk_cycles_max;
   longint       full_walk_cycles;
   bit           full_walk_armed;
+  bit           wrap_probe_on;
+  bit           wrap_probe_walked[key_t];  // walked bit of the last event on each key
 
   function automatic okey_t okey(key_t key, int loc);
     return {16'(loc), key};
@@ -901,8 +907,27 @@ module tb_order_table;
     end
   endfunction
 
+  function automatic void ck_put(key_t key, order_t o);
+    if (!ck_orders.exists(key)) begin
+      ck_count[key[BOOK_W+ORDER_ID_W-1:ORDER_ID_W]]++;
+    end
+    ck_orders[key] = o;
+  endfunction
+
+  function automatic void ck_remove(key_t key);
+    if (ck_orders.exists(key)) begin
+      ck_count[key[BOOK_W+ORDER_ID_W-1:ORDER_ID_W]]--;
+      ck_orders.delete(key);
+    end
+  endfunction
+
+  // Return at once for an empty book, because a run of clears would otherwise
+  // walk every live order of the full table once a slot
   function automatic void drop_ck_book(book_t book);
     key_t keys[$];
+    if (ck_count[book] == 0) begin
+      return;
+    end
     foreach (ck_orders[k]) begin
       if (k[BOOK_W+ORDER_ID_W-1:ORDER_ID_W] == book) begin
         keys.push_back(k);
@@ -911,6 +936,7 @@ module tb_order_table;
     foreach (keys[i]) begin
       ck_orders.delete(keys[i]);
     end
+    ck_count[book] = 0;
   endfunction
 
   // Epoch advance seen at the output: the build of the book ends with what it
@@ -1116,9 +1142,12 @@ module tb_order_table;
     if (e.ord && e.lop0.valid) begin
       check_walked(e, lop.walked);
       if (e.new_live) begin
-        ck_orders[e.key] = e.new_state;
+        ck_put(e.key, e.new_state);
       end else begin
-        ck_orders.delete(e.key);
+        ck_remove(e.key);
+      end
+      if (wrap_probe_on && wrap_probe_walked.exists(e.key)) begin
+        wrap_probe_walked[e.key] = lop.walked;
       end
     end
     if (e.adv_clear != '0) begin
@@ -1405,6 +1434,7 @@ module tb_order_table;
     todo_q.delete();
     for (int b = 0; b < NUM_BOOKS; b++) begin
       ck_epoch[b]   = 0;
+      ck_count[b]   = 0;
       tb_pending[b] = 1'b0;
     end
     cur             = null;
@@ -1763,12 +1793,184 @@ module tb_order_table;
     traffic(LATENCY, 0);
   endtask
 
+  // In-window modify of a book-0 order, so that every order still gives one add
+  function automatic slot_t dense_modify(logic [63:0] id);
+    return base_slot(EV_MODIFY, book_t'(0), id,
+                     price_t'(PRICE0 + longint'($urandom_range(0, NUM_TICKS - 1))),
+                     qty_t'($urandom_range(1, 60)));
+  endfunction
+
+  function automatic int wrap_set(int j);
+    return (1 + j) % HALF_SETS;
+  endfunction
+
+  // Book 1 holds orders in set indices 1 to 3, which the first build after a
+  // reset scans just after index 0, so their next visit by the scan comes only
+  // after the last set. Index 0 is left out, because a retire walk that
+  // follows the scan index would read it again once the scan has wrapped.
+  // Book 1 is cleared in every slot from there until its epoch is back at the
+  // one of those orders, while the walk of a full book 0 still waits on its
+  // adds. The run stops at exactly one epoch round, because after a further
+  // clear an entry that no walk step emptied reads as dead again and the fault
+  // no longer shows.
+  task automatic wrap_during_walk();
+    book_t       dense;
+    book_t       other;
+    logic [63:0] tracked        [WRAP_ORDERS];
+    key_t        probes         [WRAP_SETS];
+    logic [63:0] next_id;
+    int          wrap_epoch;
+    int          unknown_before;
+    int          done_before;
+    int          waited;
+    int          not_walked;
+    bit          waiting;
+    mid_reset();
+    dense = book_t'(0);
+    other = book_t'(1);
+
+    // lead clears
+    for (int i = 0; i < WRAP_LEAD; i++) begin
+      send(clear_slot(other), 2);
+    end
+    wrap_epoch = m.model_epoch[other];
+
+    // book 1 in set indices 1 to 3
+    for (int i = 0; i < WRAP_ORDERS; i++) begin
+      int index;
+      index      = wrap_set(i / 2);
+      tracked[i] = id_for_set(index);
+      send(base_slot(EV_ADD, other, tracked[i], price_t'(PRICE0 + 8 * i), qty_t'(10 + i)), 2);
+      if (!m.orders.exists({other, tracked[i]}) || m.orders[{other, tracked[i]}].half == 2
+          || m.orders[{other, tracked[i]}].set != index) begin
+        fail($sformatf("order %h of book 1 not placed in set index %0d", tracked[i], index));
+      end
+    end
+
+    // book 0 fills the rest
+    next_id = '0;
+    while (m.book_orders[dense] + WRAP_ORDERS < CAPACITY && next_id < 64'(CAPACITY + 4096)) begin
+      send(base_slot(EV_ADD, dense, next_id,
+                     price_t'(PRICE0 + longint'($urandom_range(0, NUM_TICKS - 1))),
+                     qty_t'($urandom_range(1, 60))), 2);
+      next_id++;
+    end
+    if (m.book_orders[dense] + WRAP_ORDERS != CAPACITY) begin
+      fail($sformatf("table holds %0d orders of book 0 and %0d of book 1, expected %0d in all",
+                     m.book_orders[dense], WRAP_ORDERS, CAPACITY));
+    end
+
+    // One book-0 order in each of those sets shows by its walked bit that the
+    // scan has passed the set
+    wrap_probe_walked.delete();
+    for (int j = 0; j < WRAP_SETS; j++) begin
+      probes[j] = '0;
+      foreach (m.orders[k]) begin
+        if (probes[j] == '0 && k[BOOK_W+ORDER_ID_W-1:ORDER_ID_W] == dense
+            && m.orders[k].half != 2 && m.orders[k].set == wrap_set(j)) begin
+          probes[j] = k;
+        end
+      end
+      if (probes[j] == '0) begin
+        fail($sformatf("no order of book 0 in set index %0d", wrap_set(j)));
+      end
+      wrap_probe_walked[probes[j]] = 1'b0;
+    end
+
+    // slide of book 0
+    fixed_window = 1'b1;
+    done_before  = n_done;
+    send(slide_slot(dense), 2);
+    waited = 0;
+    while ((cur == null || cur.req.book != dense) && waited < 64) begin
+      send(dense_modify(64'($urandom_range(0, CAPACITY - 1))), 2);
+      waited++;
+    end
+    if (cur == null || cur.req.book != dense) begin
+      fail("build of book 0 did not start");
+    end
+    // one slot for the scan's first steps, then the probes
+    wrap_probe_on = 1'b1;
+    send(dense_modify(64'($urandom_range(0, CAPACITY - 1))), 2);
+    for (int j = 0; j < WRAP_SETS; j++) begin
+      send(dense_modify(probes[j][ORDER_ID_W-1:0]), 2);
+    end
+
+    // one epoch round of clears
+    for (int i = 0; i < EPOCH_MOD; i++) begin
+      send(clear_slot(other), 2);
+    end
+    waiting       = (cur != null) && !cur.fell && (cur.req.book == dense);
+    wrap_probe_on = 1'b0;
+    if (m.model_epoch[other] != wrap_epoch) begin
+      fail($sformatf("model epoch of book 1 is %0d after the round, expected %0d",
+                     m.model_epoch[other], wrap_epoch));
+    end
+
+    // old IDs are unknown
+    unknown_before = m.n_err[int'(CNT_UNKNOWN)];
+    for (int i = 0; i < WRAP_ORDERS; i++) begin
+      ev_type_e ev_type;
+      ev_type = (i % 3 == 0) ? EV_MODIFY : ((i % 3 == 1) ? EV_DELETE : EV_EXECUTE);
+      send(base_slot(ev_type, other, tracked[i], price_t'(PRICE0 + 8 * i), 32'd3), 2);
+    end
+    if (m.n_err[int'(CNT_UNKNOWN)] - unknown_before != WRAP_ORDERS) begin
+      fail($sformatf("model gave %0d UNKNOWN outcomes for the %0d old orders",
+                     m.n_err[int'(CNT_UNKNOWN)] - unknown_before, WRAP_ORDERS));
+    end
+
+    // new orders of the same IDs
+    for (int i = 0; i < WRAP_ORDERS; i++) begin
+      send(base_slot(EV_ADD, other, tracked[i], price_t'(PRICE0 + 8 * i + 1), qty_t'(20 + i)), 2);
+      // The small table has too few ways for every new order to find one
+      if (HALF_SETS > 64 && (!m.orders.exists({other, tracked[i]})
+                             || m.orders[{other, tracked[i]}].half == 2)) begin
+        fail($sformatf("model did not place the new order %h in a way", tracked[i]));
+      end
+    end
+    for (int i = 0; i < WRAP_ORDERS; i++) begin
+      send(base_slot(EV_DELETE, other, tracked[i], 32'd0, 32'd0), 2);
+    end
+
+    // walk runs to its end
+    waited = 0;
+    while (cur != null && waited < 4 * WALK_BUDGET) begin
+      send(dense_modify(64'($urandom_range(0, CAPACITY - 1))), 2);
+      waited++;
+    end
+    if (cur != null || n_done != done_before + 1) begin
+      fail("walk of book 0 did not run to its end");
+    end
+    fixed_window = 1'b0;
+    traffic(LATENCY, 0);
+
+    not_walked = 0;
+    foreach (wrap_probe_walked[k]) begin
+      not_walked += int'(!wrap_probe_walked[k]);
+    end
+    $display("epoch wrap: book 1 at epoch %0d with %0d orders in %0d set indices, then %0d clears",
+             wrap_epoch, WRAP_ORDERS, WRAP_SETS, EPOCH_MOD);
+    $display("epoch wrap: %0d of those sets not walked before the clears, walk waiting at the last clear %0d",
+             not_walked, waiting);
+    if (HALF_SETS > 64) begin
+      if (not_walked != 0) begin
+        fail("the walk had not passed set indices 1 to 3 when the clears of book 1 began");
+      end
+      if (!waiting) begin
+        fail("the walk of book 0 ended before the epoch of book 1 came round");
+      end
+    end else begin
+      $display("walk wait not checked at this size, the walk ends long before the epoch wraps");
+    end
+  endtask
+
   initial begin
     int    seed;
     string part;
     bit    events;
     bit    slides;
     bit    full_walk;
+    bit    wrap_walk;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -1778,8 +1980,9 @@ module tb_order_table;
     events    = (part == "all" || part == "events");
     slides    = (part == "all" || part == "slides");
     full_walk = (part == "all" || part == "full_walk");
-    if (!(events || slides || full_walk)) begin
-      $fatal(1, "unknown part %s, expected all, events, slides or full_walk", part);
+    wrap_walk = (part == "all" || part == "epoch_wrap");
+    if (!(events || slides || full_walk || wrap_walk)) begin
+      $fatal(1, "unknown part %s, expected all, events, slides, full_walk or epoch_wrap", part);
     end
     void'($urandom(seed));
     void'($value$plusargs("trace_lo=%d", trace_lo));
@@ -1794,6 +1997,7 @@ module tb_order_table;
     random_stale    = 1'b0;
     fixed_window    = 1'b0;
     full_walk_armed = 1'b0;
+    wrap_probe_on   = 1'b0;
     walk_cycles_max = 0;
     m               = new();
     clear_model();
@@ -1828,6 +2032,9 @@ module tb_order_table;
     end
     if (full_walk) begin
       full_table_walk();
+    end
+    if (wrap_walk) begin
+      wrap_during_walk();
     end
     repeat (LATENCY + 4) @(posedge clk);
     if (expect_q.size() != 0) begin

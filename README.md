@@ -91,7 +91,7 @@ case files").
 | --- | --- |
 | make lint | Verilator -Wall and slang on the full and the small build |
 | make test | unit testbenches and every top-level case in `dv/tests/cases` on the plain testbench build |
-| make unit | the unit testbenches alone (the add queue's among them), with the event, slide and full-table parts of the full-size order-table test run side by side |
+| make unit | the unit testbenches alone (the add queue's among them), with the event, slide, full-table and epoch-wrap parts of the full-size order-table test run side by side |
 | make cov-test | the per-case results and worst figures of the last `make coverage` run |
 | make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors) |
 | make elab-full | the same on the full-size build, by hand (over 25 minutes) |
