@@ -1,2 +1,2 @@
-read_slang -DSYNTHESIS -F rtl/qlb.f --top qlb_top
+read_slang -DSYNTHESIS --unroll-limit=65536 -F rtl/qlb.f --top qlb_top
 script syn/elab_checks.ys

@@ -33,7 +33,7 @@ listed first under Known issues with their figures:
   modify on the side being folded;
 - a side being built by a slide reports empty, with its window flag, until its
   entering levels are exact;
-- random order IDs fill the table before 65,536 orders, at «CAPR».
+- random order IDs fill the table before 65,536 orders, at 44,868.
 
 The block is timed at 450 MHz in ASAP7 before placement as a whole, with
 265.9 ps of slack, and after routing for `qlb_mid_log` only, because the other
@@ -155,12 +155,12 @@ reference model.
 | chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | «UNB2» cycles | make tb-test (unbalanced_chain) |
 | sustained input with no backpressure | one event every 2 cycles | o_ev_tready never fell | make tb-test (random_books, dr1_named_commands, reconfig_load, release_bursts) |
 | maximum delta error, sigma*sqrt(T) >= 0.005 | at most 1.0e-4 | «ERR» on the deltas received | make tb-test |
-| maximum delta error over 195,167 model draws | at most 1.0e-4 | «ACC» | make accuracy |
-| orders in one book before the first refusal | 65,536 live orders | «CAPS» with sequential IDs, «CAPR» with random IDs | make capacity |
+| maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
+| orders in one book before the first refusal | 65,536 live orders | 65,568 with sequential IDs, 44,868 with random IDs | make capacity |
 | window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | «SLIDECAP» cycles, o_ev_tready never fell | make tb-test (slide_capacity) |
 | window slide with 65,404 entering orders, a fifth of the events price-moving modifies on the sliding side | at most 140,000 cycles, no input stall | «SLIDEFULL» cycles, o_ev_tready never fell | make tb-test (slide_full_entering) |
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | «GUARD» | make tb-test (slide_guard) |
-| slide walk of a full table | | «WALK» | make unit-order_table |
+| slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
 | rebuild add queue against its own cycle model | | «ADDQ» | make unit-ot_addq |
 | RTL line and branch coverage of the top-level cases | 90% | «COV» | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | «COVPTS» | make coverage |
@@ -169,7 +169,7 @@ reference model.
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script | make synth |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
 | event inputs before their first flop | data bits through multiplexers only | every bit passes, deepest i_ev_tvalid path 6 cells | make elab |
-| plain testbench build | within 10 minutes | «TBBUILD» | make tb-build |
+| plain testbench build | within 10 minutes | 8 min 52 s with 4 compile jobs (10 min 23 s of processor time), beside a synthesis, a layout and a second testbench build | make tb-build |
 | reduced-size case on the RTL | | «REDUCED» | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | «XGL» | make gl-synth, make xcheck-gl |
@@ -217,7 +217,7 @@ says whether it misses one of the customer's requirements.
 | The guard stalls the input | yes, the "no input stall" of a window slide (use case 3), under this traffic only | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty, and the input FIFO fills at one event every 2 cycles. slide_guard measured «GUARD» (make test). This is the only input stall a slide causes. slide_capacity never stalled, and slide_full_entering, where a fifth of the events are such modifies, left no slot empty. |
 | A side can report empty during a slide | yes, "top of book stays exact throughout" (use case 3), for the side being built | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. The flag tells the consumer that the side is not exact. |
 | A side's window flag can trail its last fold by two cycles | no, the interface note allows a waiting side until the completion record | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. |
-| Random order IDs fill the table before 65,536 orders | yes, 65,536 live orders, for random IDs | make capacity places «CAPR» orders with random IDs and «CAPS» with sequential IDs before the first refusal. An order can go only to its set in each half, and a set holds 4 ways, as the specified 16,384 sets of 4 ways and 32-entry CAM give. A refused add is counted as FULL and marks the book stale, as use case 4 asks. |
+| Random order IDs fill the table before 65,536 orders | yes, 65,536 live orders, for random IDs | make capacity places 44,868 orders with random IDs and 65,568 with sequential IDs before the first refusal. An order can go only to its set in each half, and a set holds 4 ways, as the specified 16,384 sets of 4 ways and 32-entry CAM give. A refused add is counted as FULL and marks the book stale, as use case 4 asks. |
 | Command reports rely on a fixed lag | no | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | Reserved sched kinds are accepted | no, the interface note reserves them | Kinds 5 to 7 of SCMD_PUSH are queued, do nothing and report status OK. |
 
@@ -225,7 +225,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for one unit only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is «GLCELLS» cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. «PNRMID» Two attempts were made at `qlb_ladder` on an earlier tree with the same ladder RTL. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). The other six units have not been laid out. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for one unit only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. «PNRMID» Two attempts were made at `qlb_ladder` on an earlier tree with the same ladder RTL. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). The other six units have not been laid out. See `syn/README.rst`. |
 | RAM wire share is known only up to global route | no | From the second ladder layout, after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
 | Full-size elaboration is outside CI | no | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
 
