@@ -59,9 +59,9 @@ lint-regs:
 	$(PYTHON) scripts/check_regs.py
 
 # ELABORATION
-# The full-size design takes Yosys over 25 minutes, so CI elaborates the small
-# build and elab-full is run by hand.
-elab:
+# Both sizes are checked. The event-port check reads a JSON dump, which is
+# written for the small build only, because the full-size dump is very large.
+elab: elab-full
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/small.log -p "read_slang -DQLB_SMALL -DSYNTHESIS -F $(RTL_F) --top qlb_top; script syn/elab_checks.ys; write_json $(BUILD)/elab/small.json"
 	$(PYTHON) syn/event_port.py $(BUILD)/elab/small.json

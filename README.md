@@ -125,8 +125,7 @@ case files").
 | make test | unit testbenches and every top-level case in `dv/tests/cases` on the plain testbench build |
 | make unit | the unit testbenches alone (the add queue's among them), with the event, slide, full-table and epoch-wrap parts of the full-size order-table test run side by side |
 | make cov-test | the per-case results and worst figures of the last `make coverage` run |
-| make elab | Yosys reads the whole small build and checks for latches, loops and multiple drivers (undriven nets are Verilator lint errors), and `syn/event_port.py` checks what every event input bit passes through before its first flop |
-| make elab-full | the same on the full-size build, by hand (over 25 minutes) |
+| make elab | Yosys reads the whole small and full-size builds and checks each for latches, loops and multiple drivers (undriven nets are Verilator lint errors), and `syn/event_port.py` checks what every event input bit of the small build passes through before its first flop; `make elab-full` runs the full-size part alone |
 | make coverage | line and branch coverage of the RTL and the hit count of every cover point of the test plan, over every top-level case |
 | make cases | writes the cases from the model (run first by `make test` and `make coverage`) |
 | make capacity | order-table capacity measured by the model |
@@ -168,7 +167,8 @@ reference model.
 | formal proofs | every proof passes | «FORMAL» | make formal |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script | make synth |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
-| event inputs before their first flop | data bits through multiplexers only | every bit passes, deepest i_ev_tvalid path 6 cells | make elab |
+| event inputs before their first flop | data bits through multiplexers only (interface note) | every bit passes, deepest i_ev_tvalid path 6 cells | make elab |
+| full-size elaboration | no latch, loop or multiple driver | 0 problems on 121,627 cells, in 1 min 13 s and 1.1 GB | make elab-full |
 | plain testbench build | within 10 minutes | 8 min 52 s with 4 compile jobs (10 min 23 s of processor time), beside a synthesis, a layout and a second testbench build | make tb-build |
 | reduced-size case on the RTL | | «REDUCED» | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
@@ -227,7 +227,6 @@ says whether it misses one of the customer's requirements.
 | --- | --- | --- |
 | Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for one unit only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. «PNRMID» Two attempts were made at `qlb_ladder` on an earlier tree with the same ladder RTL. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). The other six units have not been laid out. See `syn/README.rst`. |
 | RAM wire share is known only up to global route | no | From the second ladder layout, after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
-| Full-size elaboration is outside CI | no | Yosys takes over 25 minutes on the full-size build, so `make elab` checks the small build and `make elab-full` is run by hand. |
 
 ### Verification
 
