@@ -226,8 +226,10 @@ A reading of the landed RTL, and the design of the window slides, gave these.
        and on one that loaded the compare results on an accepted beat.
        make unit-ingress_cfg (input probe) shows that o_ev_tready and the slot
        do not follow the event inputs within a cycle, and make test (deltas)
-       measures the first delta at 39 cycles. The logic is timed only in the
-       PORTS section of make synth, which was not run.
+       measures the first delta at 39 cycles. The PORTS section of make synth
+       times the logic, and on the release tree no event input bit reached an
+       output or another unit before a flop, with 10 cells at most
+       (i_ev_tvalid).
    * - Strike state was held three times over in flops (73,765 flop bits in
        qlb_sched and 33,133 in qlb_delta), which needed a frontend unroll limit
        of 65,536.
@@ -317,26 +319,24 @@ A reading of the landed RTL, and the design of the window slides, gave these.
 Runs behind the tables
 ----------------------
 
-We ran every case, unit test and proof named in the tables on the current
+We ran every case, unit test and proof named in the tables on the release
 tree, and each passed:
 
-* ``make test`` on the 34 top-level cases named above, on seed 1 as the target
-  runs them, each ending with ``RESULT PASS``;
-* slide_full_entering, added after that run, alone through ``run_cases.py``
-  (the runner of ``make test``) on the ``make tb-build`` binary of the same
-  RTL, on seed 1, ending with ``RESULT PASS``;
-* ``make unit-ingress_cfg``, ``make unit-sched``, ``make unit-best``,
-  ``make unit-delta``, ``make unit-ladder``, ``make unit-order_table`` and
-  ``make unit-ot_addq`` at both sizes, with no failed check;
+* ``make tb-test`` on all 76 top-level cases, among them every case named
+  above, on seed 1, with 76 passed and 0 failed, and the coverage run of the
+  same cases in ``make ci`` with the same result;
+* ``make unit`` (``make unit-ingress_cfg``, ``make unit-sched``,
+  ``make unit-best``, ``make unit-delta``, ``make unit-ladder``,
+  ``make unit-order_table`` and ``make unit-ot_addq``) at both sizes, with no
+  failed check;
+* ``make formal``, every task of every proof;
+* ``make elab``, with its event-port check;
 * ``make capacity``, which places 65,568 orders with sequential IDs and 44,868
   with random IDs before the first refusal;
-* the prove and cover tasks of ``make formal-best``, ``make formal-sched_order``,
-  ``make formal-delta_stamp``, ``make formal-sched_bound`` and
-  ``make formal-delta_port``.
+* ``make synth``, whose PORTS section found no event input bit that reaches an
+  output or another unit before a flop.
 
-``make synth``, whose PORTS section times the event inputs, and the Yosys flop
-counts of qlb_sched and qlb_delta were not run again. Two rows have no
-directed test: the logic after the event inputs, and an epoch that comes
-round while a walk waits on its adds. The old design of the slide row was
-never built, so its 163,510 cycles are computed from its 2.5 cycles an add,
-not measured.
+The Yosys flop counts of qlb_sched and qlb_delta in the strike-state row were
+measured by hand on an earlier tree and not repeated. Every row now names a
+directed test. The old design of the slide row was never built, so
+its 163,510 cycles are computed from its 2.5 cycles an add, not measured.

@@ -243,9 +243,8 @@ A few points need a definition beyond their name:
 The case column names the case that is meant to hit the point, and every one
 of them does. Hits are the sum over the 50 cases of ``make coverage`` on seed
 1 before the slide walk cases were added, which hit all 51 points, so
-``cover_known.txt`` lists none. The 55 cases of the suite before the quiet
-cases were added hit all 51 too. ``make coverage`` has not been run since the
-quiet cases were added.
+``cover_known.txt`` lists none. The 76 cases of the release suite hit all 51
+too, in the coverage run of ``make ci``.
 
 =================================  ================================================  =========================  ======
 Cover point                        Shows                                             Case                         Hits

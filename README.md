@@ -26,24 +26,25 @@ tested at the top level. "Requirement trace" in the testbench note names the
 cases of each requirement, and the few interface rules that the top-level host
 model cannot drive (write strobes, `o_irq`'s value, counter saturation) are
 tested by a unit testbench and two proofs. No data corruption or hang is known.
-Three limitations miss a requirement, each under a stated condition, and are
-listed first under Known issues with their figures:
+Five known issues miss a requirement in part, each under a stated condition,
+and Known issues gives their figures:
 
 - the slide guard can stall the input when every slot carries a price-moving
   modify on the side being folded;
 - a side being built by a slide reports empty, with its window flag, until its
   entering levels are exact;
-- random order IDs fill the table before 65,536 orders, at 44,868.
-
-The block is timed at 450 MHz in ASAP7 before placement as a whole, with
-265.9 ps of slack, and after routing for `qlb_mid_log` only, because the other
-units have no closed layout.
+- random order IDs fill the table before 65,536 orders, at 44,868;
+- the block is timed at 450 MHz in ASAP7 before placement as a whole, with
+  265.9 ps of slack, but after routing for two units only, because the other
+  units have no closed layout;
+- the level proof is bounded at 13 steps and does not reach a slide's folds,
+  which the same checker follows in every simulation instead.
 
 | Part | Content |
 | --- | --- |
 | RTL | `rtl/qlb.f`: the eight units with their submodules, the package, the RAM wrapper and its ASAP7 mapping |
 | Interface | `doc/interface.rst` and the C header `sw/include/qlb_regs.h`, which `make lint-regs` checks against each other and against qlb_cfg |
-| Verification | the reference model, «NCASES» top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
+| Verification | the reference model, 76 top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
 | Implementation | the ASAP7 synthesis and timing flow and the layout config of the reduced build |
 
 Every figure under Measured results was measured on this tree.
@@ -148,34 +149,36 @@ reference model.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| event beat to first delta, event inputs registered | at most 40 cycles | «FIRST» cycles, the worst over every case that measures it | make tb-test |
-| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | «CHAIN256» cycles | make tb-test (deltas, restarts) |
-| chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | «UNB1» cycles | make tb-test (unbalanced_chain) |
-| chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | «UNB2» cycles | make tb-test (unbalanced_chain) |
+| top-level cases | every case passes | 76 passed, 0 failed, in 15 min 45 s with 4 jobs | make tb-test |
+| event beat to first delta, event inputs registered | at most 40 cycles | 39 cycles, the worst over every case that measures it | make tb-test |
+| event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 166 cycles | make tb-test (deltas, restarts) |
+| chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | 174 cycles | make tb-test (unbalanced_chain) |
+| chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | 238 cycles | make tb-test (unbalanced_chain) |
 | sustained input with no backpressure | one event every 2 cycles | o_ev_tready never fell | make tb-test (random_books, dr1_named_commands, reconfig_load, release_bursts) |
-| maximum delta error, sigma*sqrt(T) >= 0.005 | at most 1.0e-4 | «ERR» on the deltas received | make tb-test |
+| maximum delta error, sigma*sqrt(T) >= 0.005 | at most 1.0e-4 | 3.4e-5 on the deltas received | make tb-test |
 | maximum delta error over 195,167 model draws | at most 1.0e-4 | 3.7e-5 | make accuracy |
 | orders in one book before the first refusal | 65,536 live orders | 65,568 with sequential IDs, 44,868 with random IDs | make capacity |
-| window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | «SLIDECAP» cycles, o_ev_tready never fell | make tb-test (slide_capacity) |
-| window slide with 65,404 entering orders, a fifth of the events price-moving modifies on the sliding side | at most 140,000 cycles, no input stall | «SLIDEFULL» cycles, o_ev_tready never fell | make tb-test (slide_full_entering) |
-| slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | «GUARD» | make tb-test (slide_guard) |
+| window slide with 65,568 live orders at one event every 2 cycles | at most 140,000 cycles, no input stall | 43,712 cycles, o_ev_tready never fell | make tb-test (slide_capacity) |
+| window slide with 65,404 entering orders, a fifth of the events price-moving modifies on the sliding side | at most 140,000 cycles, no input stall | 70,464 cycles, o_ev_tready never fell | make tb-test (slide_full_entering) |
+| slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots left empty for 171 folds (142 stall cycles) | make tb-test (slide_guard) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
-| rebuild add queue against its own cycle model | | «ADDQ» | make unit-ot_addq |
-| RTL line and branch coverage of the top-level cases | 90% | «COV» | make coverage |
-| functional cover points of the test plan | every point hit, or listed with its reason | «COVPTS» | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | «MUT» | make mutants |
-| formal proofs | every proof passes | «FORMAL» | make formal |
+| rebuild add queue against its own cycle model | | 145,304 checks at full size and 140,586 at the small size, 0 failed | make unit-ot_addq |
+| RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (691 of 701), branches 96.0% (1,023 of 1,066), over 76 cases | make coverage |
+| functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors, 876 s with 4 jobs | make mutants |
+| formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script | make synth |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
 | event inputs before their first flop | data bits through multiplexers only (interface note) | every bit passes, deepest i_ev_tvalid path 6 cells | make elab |
 | full-size elaboration | no latch, loop or multiple driver | 0 problems on 121,627 cells, in 1 min 13 s and 1.1 GB | make elab-full |
 | plain testbench build | within 10 minutes | 8 min 52 s with 4 compile jobs (10 min 23 s of processor time), beside a synthesis, a layout and a second testbench build | make tb-build |
-| reduced-size case on the RTL | | «REDUCED» | make reduced-test |
+| order table at the reduced size | | 59,887 cells with 20 macros | make pnr-synth-qlb_order_table |
+| reduced-size case on the RTL | | 1 passed, 0 failed (216 level beats, 138 deltas, 10,721 cycles) | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
-| netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | «XGL» | make gl-synth, make xcheck-gl |
-| the netlist comparison with one gate of the level path changed | fails | «XFAULT» | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | «PNR» | make pnr-qlb_mid_log, make pnr-qlb_ingress |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | «CI» | .ci/run |
+| netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros, and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
+| the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). «INGRESS» The other six units have no layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 53 min 36 s on the 8-core machine beside a layout and other runs (load average 12 to 16), 76 passed, 0 failed, and every other target passed | .ci/run |
 
 ## Formal proofs
 
@@ -214,7 +217,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| The guard stalls the input | yes, the "no input stall" of a window slide (use case 3), under this traffic only | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty, and the input FIFO fills at one event every 2 cycles. slide_guard measured «GUARD» (make test). This is the only input stall a slide causes. slide_capacity never stalled, and slide_full_entering, where a fifth of the events are such modifies, left no slot empty. |
+| The guard stalls the input | yes, the "no input stall" of a window slide (use case 3), under this traffic only | When every slot carries a price-moving modify on a side that still has folds, the guard leaves a slot empty, and the input FIFO fills at one event every 2 cycles. slide_guard measured 87 slots left empty for 171 folds and 142 stall cycles (make tb-test). This is the only input stall a slide causes. slide_capacity never stalled, and slide_full_entering, where a fifth of the events are such modifies, left no slot empty. |
 | A side can report empty during a slide | yes, "top of book stays exact throughout" (use case 3), for the side being built | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. The flag tells the consumer that the side is not exact. |
 | A side's window flag can trail its last fold by two cycles | no, the interface note allows a waiting side until the completion record | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. |
 | Random order IDs fill the table before 65,536 orders | yes, 65,536 live orders, for random IDs | make capacity places 44,868 orders with random IDs and 65,568 with sequential IDs before the first refusal. An order can go only to its set in each half, and a set holds 4 ways, as the specified 16,384 sets of 4 ways and 32-entry CAM give. A refused add is counted as FULL and marks the book stale, as use case 4 asks. |
@@ -225,7 +228,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for one unit only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. «PNRMID» Two attempts were made at `qlb_ladder` on an earlier tree with the same ladder RTL. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). The other six units have not been laid out. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for one unit only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. `qlb_mid_log` closes (make pnr-qlb_mid_log, 1 h 18 min, 7.8 GB in the detailed router). Its run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree with the same ladder RTL. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). The other six units have not been laid out. See `syn/README.rst`. |
 | RAM wire share is known only up to global route | no | From the second ladder layout, after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
 
 ### Verification
@@ -241,5 +244,5 @@ says whether it misses one of the customer's requirements.
 | The order-table unit test does not see where a build starts after a clear ended the one before | no | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
 | The walk cases cannot see the add queue's depth | no | The slide walk cases aim at the rebuild add queue from the ports, and only walk_clear_queued is built to clear its book while the queue is full. Nothing at the ports shows the depth, so the full and empty queue and its epoch drops are checked directly by `make unit-ot_addq`. |
 | Interface rules the top-level host cannot drive | no | The host model writes all four byte lanes with address and data together and never backpressures a response, and the model has no cycles. Write strobes, split address and data, `o_irq`'s value, and a count or IRQ source meeting its clear are therefore tested by `make unit-ingress_cfg` and the `cfg_count` proof, and counter saturation and GUARD = 0 by the `cfg_count` and `guard` proofs only. SLIDE_STATUS bits 16 and 23:20 are not followed by the model and are masked in every read. A level with more than 65,535 orders or a quantity of 2^48 or more has no test. |
-| make mutants | no | «MUT» `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| make mutants | no | With 4 jobs it ran in 876 s in CI beside the other targets. The unit builds take most of each mutant's 19 to 155 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
 | Some cover points use fixed windows | no | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
