@@ -177,7 +177,7 @@ reference model.
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros, and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). «INGRESS» The other six units have no layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). The other six units have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress |
 | CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 53 min 36 s on the 8-core machine beside a layout and other runs (load average 12 to 16), 76 passed, 0 failed, and every other target passed | .ci/run |
 
 ## Formal proofs
@@ -228,7 +228,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for one unit only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. `qlb_mid_log` closes (make pnr-qlb_mid_log, 1 h 18 min, 7.8 GB in the detailed router). Its run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree with the same ladder RTL. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). The other six units have not been laid out. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for two units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused package constants. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` was stopped in global route on an earlier tree, and the order table, best, scheduler and delta units have not been laid out. See `syn/README.rst`. |
 | RAM wire share is known only up to global route | no | From the second ladder layout, after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
 
 ### Verification
