@@ -9,7 +9,7 @@ YOSYS      ?= yosys
 PYTHON     ?= python3
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab elab-full test unit cases capacity accuracy clean
+.PHONY: all ci lint elab elab-full elab-fh test unit cases capacity accuracy clean
 
 all: lint elab test
 
@@ -25,7 +25,8 @@ ci:
 	exit $$status
 
 # LINT
-LINTS := verilator verilator-small slang slang-small format regs
+LINTS := verilator verilator-small slang slang-small fh-verilator fh-verilator-reduced fh-slang format regs
+FH_F  := rtl/qlb_fh.f
 VERIBLE_FORMAT ?= verible-verilog-format
 
 .PHONY: $(addprefix lint-,$(LINTS))
@@ -44,6 +45,15 @@ lint-slang:
 lint-slang-small:
 	$(SLANG) -Wextra -Werror -DQLB_SMALL -F $(RTL_F) --top qlb_top
 
+lint-fh-verilator:
+	$(VERILATOR) --lint-only --quiet -Wall $(VLT) -F $(FH_F) --top-module qlb_fh_top
+
+lint-fh-verilator-reduced:
+	$(VERILATOR) --lint-only --quiet -Wall -DQLB_REDUCED $(VLT) -F $(FH_F) --top-module qlb_fh_top
+
+lint-fh-slang:
+	$(SLANG) -Wextra -Werror -F $(FH_F) --top qlb_fh_top
+
 # Every RTL file must be as Verible writes it (house style). --verify fails
 # when formatting would change a file, but exits 0 on a file it cannot parse,
 # so any message on its error output fails as well.
@@ -61,7 +71,7 @@ lint-regs:
 # ELABORATION
 # Both sizes are checked. The event-port check reads a JSON dump, which is
 # written for the small build only, because the full-size dump is very large.
-elab: elab-full
+elab: elab-full elab-fh
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/small.log -p "read_slang -DQLB_SMALL -DSYNTHESIS -F $(RTL_F) --top qlb_top; script syn/elab_checks.ys; write_json $(BUILD)/elab/small.json"
 	$(PYTHON) syn/event_port.py $(BUILD)/elab/small.json
@@ -69,6 +79,10 @@ elab: elab-full
 elab-full:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/full.log -p "script syn/elab.ys"
+
+elab-fh:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/fh.log -p "read_slang -DSYNTHESIS -F $(FH_F) --top qlb_fh_top; script syn/elab_fh.ys"
 
 # TESTS
 UNITS := ingress_cfg order_table ladder best sched delta ot_addq
@@ -109,6 +123,8 @@ include cov/coverage.mk
 include formal/formal.mk
 include syn/syn.mk
 include dv/mutants/mutants.mk
+include dv/fh/fh.mk
+include formal/murphi/model.mk
 
 # MODEL
 # The reference model writes the case files, which are not kept in git

@@ -1,0 +1,136 @@
+Feed handler design
+===================
+
+The feed handler is six units under ``qlb_fh_top``. Each line (A, B and the
+replay line R) has its own ``qlb_fh_line``, which stores and checks packets and
+offers the oldest descriptor as its head. ``qlb_fh_arb`` judges the three heads
+against the next sequence N and queues the packets it takes for
+``qlb_fh_reader``, which reads them from the line buffers four words a cycle
+into ``qlb_fh_decode``. ``qlb_fh_recover`` watches the arbiter's decisions,
+sends retransmission requests and declares gaps lost. ``qlb_fh_cfg`` holds the
+registers and counters. What the ports and registers show is specified in the
+feed handler interface note. This note fixes the interfaces between the units.
+
+Types and records are in ``qlb_fh_pkg``. Every unit output in the tables below
+comes from a flop unless it is marked as combinational.
+
+::
+
+  line A ─► qlb_fh_line ─┐ heads       ┌────────────┐ takes  ┌─────────────┐ chunks ┌──────────────┐
+  line B ─► qlb_fh_line ─┼────────────►│ qlb_fh_arb ├───────►│qlb_fh_reader├───────►│qlb_fh_decode ├─► o_ev
+  line R ─► qlb_fh_line ─┘ ◄── reads ──┴─────┬──────┘        └─────────────┘ credits└──────────────┘
+                                             │ N, gap, lose
+                               ┌─────────────┴──┐
+                               │ qlb_fh_recover ├─► o_req
+                               └────────────────┘
+
+Line buffer
+-----------
+
+``qlb_fh_line`` has the parameters WORDS (buffer words, a power of two) and
+HAS_READY (1 on R only). Its buffer is four ``qlb_ram_1r1w`` banks of
+WORDS / 4 words, word w in bank w mod 4, and its descriptor FIFO is a
+``qlb_ram_1r1w`` of WORDS / 4 entries.
+
+=============  =====  ============================================================
+Signal         Dir    Meaning
+=============  =====  ============================================================
+i_enable       in     CTRL.ENABLE
+i_session      in     SESSION
+i_flush        in     resync pulse
+i_tvalid       in     beat valid
+o_tready       out    beat accepted, constant 1 when HAS_READY is 0
+i_beat         in     data, keep, last and user of the beat
+o_head_valid   out    the line holds a descriptor that is not yet popped
+o_head         out    that descriptor, with its end, held until it is popped
+i_head_pop     in     pop the head this cycle (only while o_head_valid)
+i_head_take    in     with i_head_pop: 1 the packet is taken and will be read,
+                      0 it is a duplicate and is released in its turn
+i_rd_en        in     read four words
+i_rd_addr      in     first word of the four (low log2(WORDS) bits used, the
+                      words wrap around the ring)
+o_rd_data      out    the four words in order, 2 cycles after i_rd_en
+i_read_done    in     the last read of the oldest taken packet of the line has
+                      been issued, so its words may be released
+o_held_words   out    words from the head's first word to the write pointer, 0
+                      without a head
+o_held_desc    out    descriptors stored and not popped
+o_count        out    one pulse a packet, with one bit set: stored or the drop
+                      reason
+=============  =====  ============================================================
+
+After a pop in cycle t, ``o_head`` shows the next descriptor in cycle t + 1
+when the line holds one, so a head can be popped every cycle. A good packet's
+descriptor is the head at most 4 cycles after its ``TLAST`` beat when the FIFO
+was empty. The reader reads only words of packets that were taken and not yet
+released, so a read never meets a write of the same word. Taken packets are
+released in take order, which is the order of their ``i_read_done`` pulses.
+
+Arbiter and recovery
+--------------------
+
+``qlb_fh_arb`` makes a decision every 2 cycles. In the first cycle it compares
+the registered heads against the registered N into flops (duplicate, can be
+taken, ahead), and in the second it picks the take, pops the heads and writes
+N. The next compare sees the new N and the new heads, so no bypass is needed.
+A flush cancels the decision in flight.
+
+=============  =====  ============================================================
+Signal         Dir    Meaning
+=============  =====  ============================================================
+i_head_valid   in     per line
+i_head         in     per line
+o_head_pop     out    per line, combinational from the decision flops
+o_head_take    out    per line, with o_head_pop
+o_take_valid   out    an entry for the reader queue: a packet or a skip
+o_take         out    the entry
+i_take_ready   in     the reader queue can take an entry this cycle
+o_dup          out    per line, a duplicate was popped
+o_based        out    N is defined
+o_next         out    N
+o_moved        out    N moved by a take or a loss in the previous cycle
+o_stuck        out    the last decision took nothing and A or B holds a head
+                      that is ahead
+o_both_ahead   out    A and B both held heads that were ahead
+o_gap_end      out    G, the lowest sequence of the heads ahead on A and B
+i_lose         in     declare the gap lost, held until o_lost or o_moved
+o_lost         out    a loss was made, a resync's lost range included
+o_lost_range   out    first sequence and count of that loss
+=============  =====  ============================================================
+
+A loss is applied at a decision that finds no head that can be taken. It sets
+N to G and queues a skip behind the earlier takes. At a flush the arbiter
+clears its baseline, remembers the old N, and queues a skip. The first head on
+A or B after the flush sets the new baseline and reports [old N, baseline) as a
+loss when the baseline is above the old N.
+
+``qlb_fh_recover`` takes the timer registers, CTRL.RECOVER, HIGH_WATER and
+the held counts of A and B. It opens, confirms and closes the gap from
+``o_stuck``, ``o_both_ahead``, ``o_gap_end`` and ``o_moved``, drives
+``o_req`` and asks for losses with ``i_lose``. It reports GAP_OPEN,
+GAP_CONFIRMED and one pulse for each request, retry and recovered gap.
+
+Reader and decoder
+------------------
+
+``qlb_fh_reader`` keeps the reader queue (4 entries) and reads the packet at
+its front, four words a cycle, from the line that holds it. It turns each
+packet into chunks of 32 bytes starting at the packet's first byte, the last
+chunk holding the rest, and pulses ``o_read_done`` of the line once the last
+read of a packet has been issued. A skip entry becomes one chunk with ``skip``
+set. A chunk is sent only with a credit, and the reader starts with 4 credits.
+
+``qlb_fh_decode`` keeps the chunks in a byte window and walks the messages of
+each packet from byte 18, one message a cycle, skipping the first ``first``
+messages. It returns a credit for every chunk that leaves its window. It moves
+a message on only while the event FIFO has a free entry for it, counting the
+events in its own pipeline, so backpressure on ``o_ev`` stops the window and
+then the reader. It numbers the events, applies the skips and counts events,
+skipped and unknown messages.
+
+Registers
+---------
+
+``qlb_fh_cfg`` is the AXI4-Lite slave. It drives the configuration to the
+units as levels, ``o_flush`` as a one-cycle pulse after a write of SESSION_HI
+or CTRL.RESYNC, and keeps the counters from the units' pulses.
