@@ -101,7 +101,8 @@ Bytes    Field  Meaning
 =======  =====  ==========================================================
 
 A packet with count 0 is a heartbeat, exactly 18 bytes long, and its sequence
-is the next one the sender will use. The message with index i in a packet has
+is the next one the sender will use. Sequences do not wrap, so the end of a
+packet (its sequence plus its count) must not pass 2^64 - 1. The message with index i in a packet has
 sequence ``packet sequence + i``.
 
 A message is a 2-byte length of its body followed by the body. The body starts
@@ -191,10 +192,12 @@ plus its count. At every decision, which is made at least once every 2 cycles:
 - a head whose sequence is at most N and whose end is above N can be taken. Of
   several, A goes before B and B before R. One head is taken a decision. Its
   messages are delivered from index N - sequence, and N becomes its end;
-- a head whose sequence is above N is ahead and is held.
+- a head whose sequence is above N is ahead and is held. A head ahead on R
+  holds line R until N reaches it.
 
-Duplicates of all three lines are popped in the decision that makes a take.
-A taken packet waits in a reader queue of 4 packets, and while the queue is
+Duplicates of all three lines are popped at every decision, also in the one
+that makes a take. An in-order heartbeat has its end equal to N, so it is
+popped and counted as a duplicate too. A taken packet waits in a reader queue of 4 packets, and while the queue is
 full a head that can be taken waits too. That is not a gap.
 
 After reset and after a resync there is no baseline. The first head on A or B
@@ -216,16 +219,17 @@ A gap opens when a decision takes nothing and line A or B holds a head that
 is ahead. Its end G is the lowest sequence among the heads ahead on A and B,
 taken afresh at every decision. Heads on R do not set G. The gap is confirmed at
 once when both A and B hold heads that are ahead, and otherwise after
-ARB_WAIT cycles, which allows for skew between the lines. The wait restarts
-whenever N moves. A gap closes when N reaches G, whatever line delivered the
+ARB_WAIT cycles counted from the decision that opened it, which allows for
+skew between the lines. The wait restarts whenever N moves. A gap closes when N reaches G, whatever line delivered the
 messages, and a confirmed gap that closes so is counted as RECOVERED.
 
 With ``CTRL.RECOVER`` set, the confirmation sends a request for the messages
 [N, N + min(G - N, REQ_MAX)), within 4 cycles. As soon as N reaches the end
 of the last request and the gap is still open, the next request is sent in the
 same way, so a gap longer than REQ_MAX is fetched in chunks with no wait
-between them. A progress timer restarts whenever N moves, and so does the
-budget of REQ_RETRIES retries. When REQ_TIMEOUT cycles pass without N moving,
+between them. A progress timer starts at the confirmation and restarts
+whenever N moves, and the budget of REQ_RETRIES retries is restored whenever
+N moves. When REQ_TIMEOUT cycles pass without N moving,
 one retry is used and [N, N + min(G - N, REQ_MAX)) is requested again. A
 request waits while ``i_req_tready`` is low. REQUESTS counts every request and
 RETRIES the ones sent by a timeout.
@@ -236,8 +240,9 @@ A gap is declared lost:
 - at its confirmation when ``CTRL.RECOVER`` is clear;
 - at once while it is open (confirmed or not) when the words held behind it on
   line A or B pass HIGH_WATER, or the descriptors held pass three quarters of
-  the line's descriptor FIFO. What a line holds runs from the start of its head
-  to its write pointer. Taken packets waiting for the reader are not held.
+  the line's descriptor FIFO. What a line holds runs from the first word of its
+  head to its write pointer, the words of a packet being written included.
+  Taken packets waiting for the reader are not held.
 
 A lost gap sets N to G. GAPS_LOST counts it, MSGS_LOST adds G - N, LOST_FIRST
 and LOST_COUNT record its first sequence and count, and IRQ_STATUS.LOST is
@@ -274,9 +279,9 @@ TID        1:0         FEED when the event entered the FIFO
 
 The event sequence is the block's own. It increases by exactly one from one
 event to the next, and skips one extra number at each lost gap and at each
-resync, placed after every event of the packets taken before the loss or the
-resync. ``qlb_top``'s ingress therefore sees a contiguous feed and one sequence
-gap for each loss, at the point of the loss. From reset until the first packet
+resync made with a baseline, placed after every event of the packets taken
+before the loss or the resync. ``qlb_top``'s ingress therefore sees a
+contiguous feed and one sequence gap for each loss, at the point of the loss. From reset until the first packet
 or skip reaches the decoder the event sequence follows EVENT_BASE, and later
 writes of EVENT_BASE have no effect until the next reset. EVENT_SEQ reads the
 sequence that the next event will carry.
@@ -294,11 +299,12 @@ A write of SESSION_HI or of ``CTRL.RESYNC`` resyncs the block:
 - packets already taken are read and delivered, and their events leave
   through the FIFO as usual;
 - the gap and the request state are closed, and the baseline is cleared;
-- the event sequence skips one number after the events of the packets already
-  taken;
-- when the next baseline B arrives on A or B and the block had a baseline
-  before the resync, a B above the old N counts [old N, B) as a lost gap, as
-  above.
+- when the block had a baseline, the event sequence skips one number after the
+  events of the packets already taken. A resync before the first baseline, such
+  as the SESSION write of the set-up, skips nothing;
+- when the next baseline B arrives on A or B, a B above the old N counts
+  [old N, B) as a lost gap, as above. The old N is the N of the last baseline
+  since reset, and a resync that finds no baseline keeps it.
 
 A reset of the feed handler alone restarts its event sequence at EVENT_BASE,
 which ``qlb_top`` would take as old events. A reset of the feed handler must
@@ -316,7 +322,8 @@ block takes one write and one read at a time, and the write address and data
 may arrive in either order. Every response is OKAY.
 
 A 64-bit register is two words. A write of its low word is held and takes
-effect with the next write of its high word. A read of its low word returns
+effect with the next write of its high word, which takes the low word last
+written since reset (its reset value if there was none). A read of its low word returns
 the low word and holds the high word, which the next read of the high word
 returns.
 
@@ -360,7 +367,7 @@ Offset     Name              Access  Reset       Fields
 0x18C      REQUESTS          RO      0x00000000  requests sent, retries included
 0x190      RETRIES           RO      0x00000000  requests sent by a timeout
 0x194      RECOVERED         RO      0x00000000  confirmed gaps closed by N reaching G
-0x198      GAPS_LOST         RO      0x00000000  gaps declared lost, resyncs included
+0x198      GAPS_LOST         RO      0x00000000  gaps declared lost, resync ranges included
 0x19C      MSGS_LOST         RO      0x00000000  messages declared lost, saturating
 0x1A0      RESYNCS           RO      0x00000000  resyncs
 =========  ================  ======  ==========  =================================================

@@ -1,0 +1,754 @@
+import bisect
+import heapq
+import struct
+from collections import deque
+
+from fh_wire import (BODY_BYTES, EVENT_TYPE, HDR_BYTES, MAX_PKT_BYTES, MIN_BODY, SKIPPED_TYPES, ADD, MODIFY,
+                     EXECUTE, words)
+
+MASK64 = (1 << 64) - 1
+CNT_MAX = 0xFFFFFFFF
+
+# SIZES
+LINE_WORDS = 8192
+REPLAY_WORDS = 2048
+MAX_BEATS = MAX_PKT_BYTES // 8
+
+LINES = ('A', 'B', 'R')
+
+# REGISTERS
+ID = 0x000
+VERSION = 0x004
+CTRL = 0x008
+STATUS = 0x00C
+SESSION_LO = 0x010
+SESSION_HI = 0x014
+FEED = 0x018
+EVENT_BASE_LO = 0x020
+EVENT_BASE_HI = 0x024
+NEXT_SEQ_LO = 0x028
+NEXT_SEQ_HI = 0x02C
+EVENT_SEQ_LO = 0x030
+EVENT_SEQ_HI = 0x034
+ARB_WAIT = 0x038
+REQ_TIMEOUT = 0x03C
+REQ_RETRIES = 0x040
+REQ_MAX = 0x044
+HIGH_WATER = 0x048
+LOST_FIRST_LO = 0x050
+LOST_FIRST_HI = 0x054
+LOST_COUNT = 0x058
+IRQ_STATUS = 0x060
+IRQ_ENABLE = 0x064
+LINE_CNT = 0x100
+EVENTS = 0x180
+SKIPPED = 0x184
+UNKNOWN = 0x188
+REQUESTS = 0x18C
+RETRIES = 0x190
+RECOVERED = 0x194
+GAPS_LOST = 0x198
+MSGS_LOST = 0x19C
+RESYNCS = 0x1A0
+
+CTRL_ENABLE, CTRL_RECOVER, CTRL_RESYNC, CTRL_COUNTER_CLEAR = 1, 2, 4, 8
+IRQ_LOST, IRQ_DROP, IRQ_OVERFLOW = 1, 2, 4
+
+# Drop reasons in the order in which they are taken at one beat
+FRAME, RUNT, OVERSIZE, SESSION, MALFORMED, OVERFLOW = 'FRAME', 'RUNT', 'OVERSIZE', 'SESSION', 'MALFORMED', 'OVERFLOW'
+LINE_COUNTERS = ('PACKETS', 'DUP', FRAME, RUNT, OVERSIZE, SESSION, MALFORMED, OVERFLOW)
+REASON_RANK = {FRAME: 0, RUNT: 1, OVERSIZE: 2, SESSION: 3, MALFORMED: 4, OVERFLOW: 5}
+BLOCK_COUNTERS = ('EVENTS', 'SKIPPED', 'UNKNOWN', 'REQUESTS', 'RETRIES', 'RECOVERED', 'GAPS_LOST', 'MSGS_LOST',
+                  'RESYNCS')
+
+# Margins, in cycles, that keep an exact case away from the design's own latencies
+WRITE_LATENCY = 4
+REQ_LATENCY = 2
+EDGE = 40
+
+
+def keep_ok(keep):
+    return keep in (0x01, 0x03, 0x07, 0x0F, 0x1F, 0x3F, 0x7F, 0xFF)
+
+
+def last_keep(length):
+    rest = length % 8 or 8
+    return (1 << rest) - 1
+
+
+# LINE CHECKS
+# Returns (reason, beat) of the first reason found, overflow left out, or
+# (None, None) for a good packet. Beats count from 1.
+
+def check_packet(payload, user, session, keep=None):
+    length = len(payload)
+    beats = words(length)
+    if keep is None:
+        keep = last_keep(length)
+    found = []
+    if user:
+        found.append((beats, FRAME))
+    if length < HDR_BYTES:
+        found.append((beats, RUNT))
+    if beats > MAX_BEATS:
+        found.append((MAX_BEATS + 1, OVERSIZE))
+    if beats > 1 and struct.unpack('>Q', payload[:8])[0] != session:
+        found.append((1, SESSION))
+    if not keep_ok(keep):
+        found.append((beats, MALFORMED))
+    if length >= HDR_BYTES:
+        beat = walk(payload)
+        if beat is not None:
+            found.append((beat, MALFORMED))
+    if not found:
+        return None, None
+    beat, reason = min(found, key=lambda f: (f[0], REASON_RANK[f[1]]))
+    return reason, beat
+
+
+def walk(payload):
+    length = len(payload)
+    last = words(length)
+    count = struct.unpack('>H', payload[16:18])[0]
+    offset, started = HDR_BYTES, 0
+    while offset < length:
+        if started == count:
+            return offset // 8 + 1
+        started += 1
+        if offset + 1 >= length:
+            return last
+        body = struct.unpack('>H', payload[offset:offset + 2])[0]
+        if body < MIN_BODY:
+            return (offset + 1) // 8 + 1
+        offset += 2 + body
+    if offset != length or started < count:
+        return last
+    return None
+
+
+def messages_of(payload):
+    offset, out = HDR_BYTES, []
+    while offset < len(payload):
+        body = struct.unpack('>H', payload[offset:offset + 2])[0]
+        out.append(payload[offset + 2:offset + 2 + body])
+        offset += 2 + body
+    return out
+
+
+# DECODER
+# Returns ('event', type, fields), ('skipped',) or ('unknown',)
+
+def decode(body):
+    msg_type = body[0]
+    if msg_type in SKIPPED_TYPES:
+        return ('skipped',)
+    need = BODY_BYTES.get(msg_type)
+    if need is None or len(body) < need:
+        return ('unknown',)
+    instrument = struct.unpack('>I', body[1:5])[0]
+    order_id = struct.unpack('>Q', body[5:13])[0] if need >= 13 else 0
+    side = price = quantity = 0
+    if msg_type == ADD:
+        side = body[13] & 1
+        price, quantity = struct.unpack('>II', body[14:22])
+    elif msg_type == MODIFY:
+        price, quantity = struct.unpack('>II', body[13:21])
+    elif msg_type == EXECUTE:
+        quantity = struct.unpack('>I', body[13:17])[0]
+    return ('event', EVENT_TYPE[msg_type], instrument, order_id, side, price, quantity)
+
+
+def event_beat(decoded, event_seq, feed):
+    _, ev_type, instrument, order_id, side, price, quantity = decoded
+    tdata = order_id | price << 64 | quantity << 96
+    tuser = event_seq | instrument << 64 | side << 96 | ev_type << 97
+    return tdata, tuser, feed
+
+
+# REPLAY SERVER
+# Answers from its message copies with packets of at most replay_msgs
+# messages and MAX_PKT_BYTES, in its own session, stopping at the first
+# message it has no copy of.
+
+class ReplayServer:
+    def __init__(self, session=0, replay_msgs=8, r_valid=100):
+        self.session = session
+        self.replay_msgs = replay_msgs
+        self.r_valid = r_valid
+        self.copies = {}
+        self.answers = {}
+        self.free = 0
+
+    def answer_packets(self, seq, count):
+        payloads, group, size, first = [], [], HDR_BYTES, seq
+        for index in range(seq, seq + count):
+            msg = self.copies.get(index)
+            if msg is None:
+                break
+            if group and (len(group) == self.replay_msgs or size + len(msg) > MAX_PKT_BYTES):
+                payloads.append(self.pack(first, group))
+                first, group, size = index, [], HDR_BYTES
+            group.append(msg)
+            size += len(msg)
+        if group:
+            payloads.append(self.pack(first, group))
+        return payloads
+
+    def pack(self, seq, group):
+        return struct.pack('>QQH', self.session, seq, len(group)) + b''.join(group)
+
+    def send(self, start, payloads):
+        # Beats of one answer follow back to back, slowed by r_valid
+        out = []
+        cycle = max(start, self.free)
+        for payload in payloads:
+            beats = -(-words(len(payload)) * 100 // self.r_valid)
+            last = cycle + beats - 1
+            out.append((cycle, last, payload))
+            cycle = last + 1
+        self.free = cycle
+        return out
+
+    def request(self, index, cycle, seq, count):
+        mode, delay, part = self.answers.get(index, ('full', 40, 0))
+        if mode == 'none':
+            return []
+        if mode == 'part':
+            count = min(count, part)
+        payloads = self.answer_packets(seq, count)
+        if mode == 'twice':
+            payloads = payloads + payloads
+        return self.send(cycle + delay, payloads)
+
+
+# LINE
+
+class Desc:
+    __slots__ = ('seq', 'count', 'end', 'words', 'payload', 'arrival')
+
+    def __init__(self, seq, count, nwords, payload, arrival):
+        self.seq, self.count, self.end = seq, count, seq + count
+        self.words, self.payload, self.arrival = nwords, payload, arrival
+
+
+class Line:
+    def __init__(self, name, nwords):
+        self.name = name
+        self.cap_words = nwords
+        self.cap_desc = nwords // 4
+        self.descs = deque()
+        self.used = 0
+        self.discard = True
+        self.releases = deque()
+        self.counts = dict.fromkeys(LINE_COUNTERS, 0)
+
+    def head(self):
+        return self.descs[0] if self.descs else None
+
+    def pop(self, now):
+        desc = self.descs.popleft()
+        self.used -= desc.words
+        self.releases.append((now, desc.words))
+        return desc
+
+    def flush(self, now):
+        while self.descs:
+            self.pop(now)
+
+    def recent_release(self, now):
+        while self.releases and self.releases[0][0] < now - EDGE:
+            self.releases.popleft()
+        return sum(w for _, w in self.releases)
+
+
+# FEED HANDLER
+
+class FeedHandler:
+    def __init__(self, server=None, margin=256):
+        self.server = server or ReplayServer()
+        self.margin = margin
+        self.queue = []
+        self.order = 0
+        self.arrivals = {name: [] for name in LINES}
+        self.events = []
+        self.requests = []
+        self.hazards = []
+        self.segment = 0
+        self.req_index = 0
+        self.now = 0
+        self.last_activity = 0
+        self.reset_state()
+
+    def reset_state(self):
+        self.lines = {'A': Line('A', LINE_WORDS), 'B': Line('B', LINE_WORDS), 'R': Line('R', REPLAY_WORDS)}
+        self.enable = False
+        self.recover = True
+        self.session = 0
+        self.session_lo = 0
+        self.feed = 0
+        self.event_base = 1
+        self.event_base_lo = 1
+        self.arb_wait = 0x1000
+        self.req_timeout = 0x10000
+        self.req_retries = 3
+        self.req_max = 0x100
+        self.high_water = LINE_WORDS * 3 // 4
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.lost_first = 0
+        self.lost_count = 0
+        self.counts = dict.fromkeys(BLOCK_COUNTERS, 0)
+        self.event_seq = None
+        self.based = False
+        self.next_seq = 0
+        self.had_base = False
+        self.old_next = 0
+        self.close_gap()
+        self.last_move = self.now
+        self.in_reset = False
+
+    def close_gap(self):
+        self.gap_open = False
+        self.gap_end = 0
+        self.gap_confirmed = False
+        self.gap_start = 0
+        self.req_active = False
+        self.req_end = 0
+        self.retries_left = 0
+        self.timer_start = 0
+        self.timer_alt = 0
+
+    # STIMULUS
+
+    def push(self, cycle, kind, data):
+        heapq.heappush(self.queue, (cycle, self.order, kind, data))
+        self.order += 1
+
+    def write(self, cycle, addr, data):
+        self.push(cycle + WRITE_LATENCY, 'write', (addr, data))
+
+    def packet(self, line, first, payload, user=0, keep=None):
+        last = first + words(len(payload)) - 1
+        self.push(last, 'packet', (line, first, payload, user, keep))
+        self.note_arrival(line, last, payload)
+        return last
+
+    def note_arrival(self, line, last, payload):
+        if len(payload) >= HDR_BYTES:
+            _, seq, count = struct.unpack('>QQH', payload[:HDR_BYTES])
+            bisect.insort(self.arrivals[line], (last, seq, seq + count, payload))
+
+    def reset(self, cycle, length):
+        self.push(cycle, 'reset', length)
+        self.push(cycle + length, 'reset_end', None)
+
+    # HAZARDS
+
+    def hazard(self, text):
+        self.hazards.append((self.now, text))
+
+    def takeable_arrivals(self, start, stop, lines=LINES):
+        hits = []
+        for name in lines:
+            items = self.arrivals[name]
+            index = bisect.bisect_left(items, (start, -1))
+            while index < len(items) and items[index][0] <= stop:
+                last, seq, end, payload = items[index]
+                if seq <= self.next_seq < end and check_packet(payload, 0, self.session)[0] is None:
+                    hits.append((name, last))
+                index += 1
+        return hits
+
+    def check_timer_edge(self, what, low, high):
+        hits = self.takeable_arrivals(low - self.margin, high + self.margin)
+        if hits:
+            self.hazard('%s near a takeable packet on %s' % (what, hits[0][0]))
+
+    # RUN
+
+    def run(self):
+        while True:
+            deadline = self.deadline()
+            if not self.queue and deadline is None:
+                break
+            if deadline is not None and (not self.queue or deadline <= self.queue[0][0]):
+                self.now = max(self.now, deadline)
+                self.fire_timer()
+                self.decide()
+                continue
+            self.now = self.queue[0][0]
+            while self.queue and self.queue[0][0] == self.now:
+                _, _, kind, data = heapq.heappop(self.queue)
+                getattr(self, 'do_' + kind)(data)
+            if not self.in_reset:
+                self.decide()
+        return self
+
+    # REGISTER WRITES
+
+    def do_write(self, data):
+        addr, value = data
+        addr &= 0xFFC
+        self.last_activity = max(self.last_activity, self.now)
+        if self.in_reset:
+            return
+        if addr == CTRL:
+            enable = bool(value & CTRL_ENABLE)
+            if enable and not self.enable:
+                self.edge_check('ENABLE rise')
+                for line in self.lines.values():
+                    line.discard = True
+            self.enable = enable
+            self.recover = bool(value & CTRL_RECOVER)
+            if value & CTRL_COUNTER_CLEAR:
+                self.counts = dict.fromkeys(BLOCK_COUNTERS, 0)
+                for line in self.lines.values():
+                    line.counts = dict.fromkeys(LINE_COUNTERS, 0)
+            if value & CTRL_RESYNC:
+                self.resync()
+        elif addr == SESSION_LO:
+            self.session_lo = value
+        elif addr == SESSION_HI:
+            self.session = value << 32 | self.session_lo
+            self.resync()
+        elif addr == FEED:
+            self.feed = value & 3
+        elif addr == EVENT_BASE_LO:
+            self.event_base_lo = value
+        elif addr == EVENT_BASE_HI:
+            self.event_base = value << 32 | self.event_base_lo
+        elif addr == ARB_WAIT:
+            self.arb_wait = value & 0xFFFFFF
+        elif addr == REQ_TIMEOUT:
+            self.req_timeout = value & 0xFFFFFF
+        elif addr == REQ_RETRIES:
+            self.req_retries = value & 0xFF
+        elif addr == REQ_MAX:
+            self.req_max = (value & 0xFFFF) or 1
+        elif addr == HIGH_WATER:
+            self.high_water = value & 0xFFFF
+        elif addr == IRQ_STATUS:
+            self.irq_status &= ~value & 7
+        elif addr == IRQ_ENABLE:
+            self.irq_enable = value & 7
+
+    def edge_check(self, what):
+        for name in LINES:
+            items = self.arrivals[name]
+            index = bisect.bisect_left(items, (self.now - EDGE, -1))
+            if index < len(items) and items[index][0] <= self.now + EDGE:
+                self.hazard('%s near a TLAST on %s' % (what, name))
+
+    def resync(self):
+        if self.enable:
+            self.edge_check('resync')
+        for line in self.lines.values():
+            line.flush(self.now)
+            line.discard = True
+        # A resync that finds no baseline keeps the old N and skips nothing
+        if self.based:
+            self.had_base = True
+            self.old_next = self.next_seq
+            self.skip()
+        self.based = False
+        self.close_gap()
+        self.bump('RESYNCS')
+
+    def do_reset(self, length):
+        self.edge_check('reset')
+        self.reset_state()
+        self.in_reset = True
+        self.segment += 1
+
+    def do_reset_end(self, _):
+        self.in_reset = False
+
+    # COUNTERS
+
+    def bump(self, name, amount=1):
+        self.counts[name] = min(CNT_MAX, self.counts[name] + amount)
+
+    def bump_line(self, line, name):
+        line.counts[name] = min(CNT_MAX, line.counts[name] + 1)
+
+    # LINE INPUT
+
+    def do_packet(self, data):
+        name, first, payload, user, keep = data
+        line = self.lines[name]
+        self.last_activity = max(self.last_activity, self.now)
+        if self.in_reset or not self.enable:
+            return
+        if line.discard:
+            line.discard = False
+            return
+        reason, beat = check_packet(payload, user, self.session, keep)
+        nwords = words(len(payload))
+        if name != 'R':
+            over = self.overflow_beat(line, nwords, self.lines[name].used)
+            slack = self.overflow_beat(line, nwords, line.used + line.recent_release(self.now))
+            if (over is None) != (slack is None):
+                self.hazard('overflow on %s at a release' % name)
+            if over is not None and (reason is None or over < beat):
+                reason, beat = OVERFLOW, over
+        elif line.used + nwords > line.cap_words or len(line.descs) >= line.cap_desc:
+            self.hazard('R buffer full')
+        if reason is not None:
+            self.bump_line(line, reason)
+            self.irq_status |= IRQ_OVERFLOW if reason == OVERFLOW else IRQ_DROP
+            return
+        _, seq, count = struct.unpack('>QQH', payload[:HDR_BYTES])
+        line.descs.append(Desc(seq, count, nwords, payload, self.now))
+        line.used += nwords
+        self.bump_line(line, 'PACKETS')
+
+    def overflow_beat(self, line, nwords, used):
+        if used + nwords > line.cap_words:
+            if abs(used + nwords - line.cap_words) <= 4:
+                self.hazard('overflow edge on %s' % line.name)
+            return line.cap_words - used + 1
+        if abs(used + nwords - line.cap_words) <= 4:
+            self.hazard('overflow edge on %s' % line.name)
+        if len(line.descs) >= line.cap_desc:
+            return nwords
+        return None
+
+    # ARBITER
+
+    def decide(self):
+        while True:
+            while self.decision():
+                pass
+            if not self.hold_guard():
+                break
+
+    def decision(self):
+        lines = self.lines
+        if not self.based:
+            while lines['R'].descs:
+                lines['R'].pop(self.now)
+                self.bump_line(lines['R'], 'DUP')
+            base = lines['A'].head() or lines['B'].head()
+            if base is None:
+                return False
+            self.based = True
+            self.next_seq = base.seq
+            self.last_move = self.now
+            if self.had_base and base.seq > self.old_next:
+                self.lose(self.old_next, base.seq, skip=False)
+            self.had_base = False
+
+        for line in lines.values():
+            while line.descs and line.descs[0].end <= self.next_seq:
+                line.pop(self.now)
+                self.bump_line(line, 'DUP')
+
+        for name in LINES:
+            head = lines[name].head()
+            if head is not None and head.seq <= self.next_seq < head.end:
+                self.take(lines[name], head)
+                return True
+
+        ahead = [lines[n].head() for n in ('A', 'B') if lines[n].head() is not None]
+        if ahead:
+            self.gap_end = min(h.seq for h in ahead)
+            if not self.gap_open:
+                self.gap_open = True
+                self.gap_confirmed = False
+                self.gap_start = self.now
+            if len(ahead) == 2 and not self.gap_confirmed:
+                self.confirm()
+                return True
+        return False
+
+    def take(self, line, head):
+        self.check_skew(line.name)
+        line.pop(self.now)
+        self.deliver(head, self.next_seq - head.seq)
+        self.next_seq = head.end
+        self.moved()
+
+    def check_skew(self, name):
+        # A copy arriving a few cycles later on a line of higher priority could
+        # have won the decision in the design. A copy on a line of lower
+        # priority loses whenever both are there, so it needs no margin.
+        higher = LINES[:LINES.index(name)]
+        hits = self.takeable_arrivals(self.now + 1, self.now + 63, lines=higher)
+        if hits:
+            self.hazard('skew below 64 cycles against %s' % hits[0][0])
+
+    def moved(self):
+        if self.gap_open and self.deadline() is not None:
+            low, _ = self.deadline_window()
+            if low - self.now < self.margin:
+                self.hazard('progress near a timer edge')
+        self.last_move = self.now
+        if not self.gap_open:
+            return
+        if self.next_seq >= self.gap_end:
+            if self.gap_confirmed:
+                self.bump('RECOVERED')
+            self.close_gap()
+            return
+        self.retries_left = self.req_retries
+        self.timer_start = self.timer_alt = self.now
+        if self.gap_confirmed and self.req_active and self.next_seq >= self.req_end:
+            self.send_request(retry=False)
+
+    def confirm(self):
+        self.gap_confirmed = True
+        if self.recover:
+            self.retries_left = self.req_retries
+            self.send_request(retry=False)
+        else:
+            self.lose(self.next_seq, self.gap_end)
+
+    def send_request(self, retry):
+        count = min(self.gap_end - self.next_seq, self.req_max)
+        seq = self.next_seq
+        self.req_active = True
+        self.req_end = seq + count
+        self.timer_start = self.now
+        self.timer_alt = self.now if retry else self.last_move
+        self.bump('REQUESTS')
+        if retry:
+            self.bump('RETRIES')
+        self.requests.append((self.segment, seq, count, self.now))
+        moved = self.now + REQ_LATENCY
+        for first, last, payload in self.server.request(self.req_index, moved, seq, count):
+            self.push(last, 'packet', ('R', first, payload, 0, None))
+            self.note_arrival('R', last, payload)
+        self.req_index += 1
+
+    def lose(self, first, end, skip=True):
+        count = end - first
+        self.bump('GAPS_LOST')
+        self.bump('MSGS_LOST', count)
+        self.lost_first = first
+        self.lost_count = min(CNT_MAX, count)
+        self.irq_status |= IRQ_LOST
+        if skip:
+            self.skip()
+        self.next_seq = end
+        self.close_gap()
+        self.last_move = self.now
+
+    def hold_guard(self):
+        if not self.gap_open:
+            return False
+        for name in ('A', 'B'):
+            line = self.lines[name]
+            if line.used > self.high_water or len(line.descs) > line.cap_desc * 3 // 4:
+                self.check_timer_edge('hold guard', self.now - MAX_BEATS, self.now)
+                window = self.deadline_window()
+                if window is not None and window[0] - self.margin < self.now:
+                    self.hazard('hold guard near a timer edge')
+                self.lose(self.next_seq, self.gap_end)
+                return True
+        return False
+
+    # TIMERS
+
+    def deadline_window(self):
+        # The model counts the wait and the timeout from the later of the last
+        # move of N and the start of the step, and the design may count from
+        # the move alone. Both ends are kept for the edge check.
+        if not self.gap_open:
+            return None
+        if not self.gap_confirmed:
+            low = min(self.gap_start, self.last_move)
+            high = max(self.gap_start, self.last_move)
+            return low + self.arb_wait, high + self.arb_wait
+        if self.req_active:
+            high = max(self.timer_start, self.last_move)
+            return min(self.timer_alt, high) + self.req_timeout, high + self.req_timeout
+        return None
+
+    def deadline(self):
+        window = self.deadline_window()
+        return None if window is None else window[1]
+
+    def fire_timer(self):
+        low, high = self.deadline_window()
+        if not self.gap_confirmed:
+            self.check_timer_edge('ARB_WAIT', low, high)
+            self.confirm()
+        elif self.retries_left > 0:
+            self.check_timer_edge('REQ_TIMEOUT', low, high)
+            self.retries_left -= 1
+            self.send_request(retry=True)
+        else:
+            self.check_timer_edge('REQ_TIMEOUT', low, high)
+            self.lose(self.next_seq, self.gap_end)
+        self.last_activity = max(self.last_activity, self.now)
+
+    # DECODER
+
+    def start_sequence(self):
+        if self.event_seq is None:
+            self.event_seq = self.event_base
+
+    def skip(self):
+        self.start_sequence()
+        self.event_seq = (self.event_seq + 1) & MASK64
+
+    def deliver(self, desc, first):
+        self.start_sequence()
+        for body in messages_of(desc.payload)[first:]:
+            decoded = decode(body)
+            if decoded[0] == 'skipped':
+                self.bump('SKIPPED')
+            elif decoded[0] == 'unknown':
+                self.bump('UNKNOWN')
+            else:
+                tdata, tuser, tid = event_beat(decoded, self.event_seq, self.feed)
+                self.events.append((self.segment, tdata, tuser, tid, self.now))
+                self.event_seq = (self.event_seq + 1) & MASK64
+                self.bump('EVENTS')
+        self.last_activity = max(self.last_activity, self.now)
+
+    # REGISTER READS
+
+    def read(self, addr):
+        addr &= 0xFFC
+        seq = self.event_base if self.event_seq is None else self.event_seq
+        value = {
+            ID: 0x514C4648,
+            VERSION: 0x00010000,
+            CTRL: (CTRL_ENABLE if self.enable else 0) | (CTRL_RECOVER if self.recover else 0),
+            STATUS: int(self.based) | int(self.gap_open) << 1 | int(self.gap_open and self.gap_confirmed) << 2,
+            SESSION_LO: self.session & CNT_MAX,
+            SESSION_HI: self.session >> 32,
+            FEED: self.feed,
+            EVENT_BASE_LO: self.event_base & CNT_MAX,
+            EVENT_BASE_HI: self.event_base >> 32,
+            NEXT_SEQ_LO: self.next_seq & CNT_MAX,
+            NEXT_SEQ_HI: self.next_seq >> 32 & CNT_MAX,
+            EVENT_SEQ_LO: seq & CNT_MAX,
+            EVENT_SEQ_HI: seq >> 32,
+            ARB_WAIT: self.arb_wait,
+            REQ_TIMEOUT: self.req_timeout,
+            REQ_RETRIES: self.req_retries,
+            REQ_MAX: self.req_max,
+            HIGH_WATER: self.high_water,
+            LOST_FIRST_LO: self.lost_first & CNT_MAX,
+            LOST_FIRST_HI: self.lost_first >> 32,
+            LOST_COUNT: self.lost_count,
+            IRQ_STATUS: self.irq_status,
+            IRQ_ENABLE: self.irq_enable,
+        }
+        if addr in value:
+            return value[addr]
+        for index, name in enumerate(LINES):
+            base = LINE_CNT + 32 * index
+            if base <= addr < base + 32:
+                return self.lines[name].counts[LINE_COUNTERS[(addr - base) // 4]]
+        if EVENTS <= addr <= RESYNCS:
+            return self.counts[BLOCK_COUNTERS[(addr - EVENTS) // 4]]
+        return 0
+
+    def irq(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    def line_count(self, name, counter):
+        return self.lines[name].counts[counter]
