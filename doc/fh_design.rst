@@ -93,16 +93,20 @@ o_stuck        out    the last decision took nothing and A or B holds a head
                       that is ahead
 o_both_ahead   out    A and B both held heads that were ahead
 o_gap_end      out    G, the lowest sequence of the heads ahead on A and B
-i_lose         in     declare the gap lost, held until o_lost or o_moved
+i_lose         in     declare the gap lost, held until o_lost or until N reaches G
 o_lost         out    a loss was made, a resync's lost range included
 o_lost_range   out    first sequence and count of that loss
 =============  =====  ============================================================
 
-A loss is applied at a decision that finds no head that can be taken. It sets
-N to G and queues a skip behind the earlier takes. At a flush the arbiter
-clears its baseline, remembers the old N, and queues a skip. The first head on
-A or B after the flush sets the new baseline and reports [old N, baseline) as a
-loss when the baseline is above the old N.
+A loss is applied at a decision that finds no head that can be taken and finds
+N below G, which the compare cycle flops beside the head flags. It sets N to G
+and queues a skip behind the earlier takes. A loss request that meets a take
+waits for the next such decision. At a flush the arbiter
+clears its baseline and, when it had one, remembers the old N and queues a
+skip. The first head on A or B after the flush sets the new baseline, no lower
+than the old N after a ``CTRL.RESYNC``, and reports [old N, baseline) as a loss
+when the baseline is above the old N. The arbiter therefore needs to know which
+kind of resync it was: ``qlb_fh_cfg`` gives ``o_flush`` and ``o_new_session``.
 
 ``qlb_fh_recover`` takes the timer registers, CTRL.RECOVER, HIGH_WATER and
 the held counts of A and B. It opens, confirms and closes the gap from
@@ -133,4 +137,5 @@ Registers
 
 ``qlb_fh_cfg`` is the AXI4-Lite slave. It drives the configuration to the
 units as levels, ``o_flush`` as a one-cycle pulse after a write of SESSION_HI
-or CTRL.RESYNC, and keeps the counters from the units' pulses.
+or CTRL.RESYNC with ``o_new_session`` high beside it for a SESSION_HI write,
+and keeps the counters from the units' pulses.

@@ -202,7 +202,10 @@ full a head that can be taken waits too. That is not a gap.
 
 After reset and after a resync there is no baseline. The first head on A or B
 (A first when both are there) sets N to its sequence and is then judged as
-above, so its messages are delivered from its first. A head on R before the
+above, so its messages are delivered from its first. After a ``CTRL.RESYNC``
+the baseline is never below the old N (see Resync and reset), so a lagging copy
+that arrives first after the resync is a duplicate and no message is delivered
+twice. A head on R before the
 baseline is popped and counted as DUP on R. STATUS.BASED shows the baseline.
 
 The reader takes up to four words a cycle from the line of the packet at the
@@ -246,8 +249,10 @@ A gap is declared lost:
 
 A lost gap sets N to G. GAPS_LOST counts it, MSGS_LOST adds G - N, LOST_FIRST
 and LOST_COUNT record its first sequence and count, and IRQ_STATUS.LOST is
-set. A loss that meets a head that can be taken in the same decision is not
-made, and the head is taken. One gap is open at a time, and a second gap behind
+set. A loss that meets a head that can be taken waits while the head is
+taken, and is made at the next decision that takes nothing while N is still
+below G. It is dropped once N reaches G, so a loss never covers an empty
+range. One gap is open at a time, and a second gap behind
 the first is found when the heads reach it. A late packet for a range that has
 been delivered or declared lost is a duplicate.
 
@@ -302,9 +307,14 @@ A write of SESSION_HI or of ``CTRL.RESYNC`` resyncs the block:
 - when the block had a baseline, the event sequence skips one number after the
   events of the packets already taken. A resync before the first baseline, such
   as the SESSION write of the set-up, skips nothing;
-- when the next baseline B arrives on A or B, a B above the old N counts
-  [old N, B) as a lost gap, as above. The old N is the N of the last baseline
-  since reset, and a resync that finds no baseline keeps it.
+- the next head on A or B sets the new baseline. After ``CTRL.RESYNC`` the
+  baseline is the larger of that head's sequence and the old N, and a head
+  that ends at or below the old N is a duplicate. After a SESSION_HI write,
+  which starts a new sequence space, the baseline is the head's sequence;
+- a baseline B above the old N counts [old N, B) as a lost gap, as above. The
+  old N is the N of the last baseline since reset, and a resync that finds no
+  baseline keeps it, and keeps the floor only while no SESSION_HI write came
+  after that baseline.
 
 A reset of the feed handler alone restarts its event sequence at EVENT_BASE,
 which ``qlb_top`` would take as old events. A reset of the feed handler must
@@ -397,10 +407,11 @@ Case                                           Outcome
 a take and a duplicate pop in one decision     both are made. The duplicate's words are freed
                                                only once every earlier packet of its line,
                                                the taken one included, has been read
-a late packet on a line while its gap is       if the late head can be taken in the decision
-being declared lost                            that would declare the loss, it is taken and the
-                                               loss is not made. A packet arriving after the
-                                               loss is a duplicate
+a late packet on a line while its gap is       the late head is taken first, and the loss
+being declared lost                            waits for the next decision that takes nothing.
+                                               It is made for what is still missing, or
+                                               dropped when nothing is. A packet arriving
+                                               after the loss is a duplicate
 a retried request answered twice               the first copy that can be taken is delivered,
                                                and the other is a duplicate on R
 a resync and a packet in progress on a line    the packet is abandoned without counting, and

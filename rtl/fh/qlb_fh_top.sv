@@ -64,6 +64,7 @@ module qlb_fh_top
   logic                                       enable;
   logic                                       recover_en;
   logic                                       flush;
+  logic                                       new_session;
   logic        [SESSION_W-1:0]                session;
   feed_t                                      feed;
   seq_t                                       event_base;
@@ -171,26 +172,27 @@ module qlb_fh_top
 
   // ARBITER
   qlb_fh_arb u_arb (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (flush),
-      .i_head_valid(head_valid),
-      .i_head      (head),
-      .o_head_pop  (head_pop),
-      .o_head_take (head_take),
-      .o_take_valid(take_valid),
-      .o_take      (take),
-      .i_take_ready(take_ready),
-      .o_dup       (dup),
-      .o_based     (based),
-      .o_next      (next_seq),
-      .o_moved     (moved),
-      .o_stuck     (stuck),
-      .o_both_ahead(both_ahead),
-      .o_gap_end   (gap_end),
-      .i_lose      (lose),
-      .o_lost      (lost),
-      .o_lost_range(lost_range)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (flush),
+      .i_new_session(new_session),
+      .i_head_valid (head_valid),
+      .i_head       (head),
+      .o_head_pop   (head_pop),
+      .o_head_take  (head_take),
+      .o_take_valid (take_valid),
+      .o_take       (take),
+      .i_take_ready (take_ready),
+      .o_dup        (dup),
+      .o_based      (based),
+      .o_next       (next_seq),
+      .o_moved      (moved),
+      .o_stuck      (stuck),
+      .o_both_ahead (both_ahead),
+      .o_gap_end    (gap_end),
+      .i_lose       (lose),
+      .o_lost       (lost),
+      .o_lost_range (lost_range)
   );
 
   // RECOVERY
@@ -285,6 +287,7 @@ module qlb_fh_top
       .o_enable         (enable),
       .o_recover_en     (recover_en),
       .o_flush          (flush),
+      .o_new_session    (new_session),
       .o_session        (session),
       .o_feed           (feed),
       .o_event_base     (event_base),

@@ -302,6 +302,7 @@ class FeedHandler:
         self.based = False
         self.next_seq = 0
         self.had_base = False
+        self.keep_floor = False
         self.old_next = 0
         self.close_gap()
         self.last_move = self.now
@@ -405,12 +406,12 @@ class FeedHandler:
                 for line in self.lines.values():
                     line.counts = dict.fromkeys(LINE_COUNTERS, 0)
             if value & CTRL_RESYNC:
-                self.resync()
+                self.resync(new_session=False)
         elif addr == SESSION_LO:
             self.session_lo = value
         elif addr == SESSION_HI:
             self.session = value << 32 | self.session_lo
-            self.resync()
+            self.resync(new_session=True)
         elif addr == FEED:
             self.feed = value & 3
         elif addr == EVENT_BASE_LO:
@@ -439,7 +440,7 @@ class FeedHandler:
             if index < len(items) and items[index][0] <= self.now + EDGE:
                 self.hazard('%s near a TLAST on %s' % (what, name))
 
-    def resync(self):
+    def resync(self, new_session):
         if self.enable:
             self.edge_check('resync')
         for line in self.lines.values():
@@ -449,7 +450,10 @@ class FeedHandler:
         if self.based:
             self.had_base = True
             self.old_next = self.next_seq
+            self.keep_floor = not new_session
             self.skip()
+        else:
+            self.keep_floor = self.keep_floor and not new_session
         self.based = False
         self.close_gap()
         self.bump('RESYNCS')
@@ -533,10 +537,14 @@ class FeedHandler:
                 return False
             self.based = True
             self.next_seq = base.seq
+            # Within one session a resync never moves N back
+            if self.had_base and self.keep_floor:
+                self.next_seq = max(base.seq, self.old_next)
             self.last_move = self.now
             if self.had_base and base.seq > self.old_next:
                 self.lose(self.old_next, base.seq, skip=False)
             self.had_base = False
+            self.keep_floor = False
 
         for line in lines.values():
             while line.descs and line.descs[0].end <= self.next_seq:

@@ -234,6 +234,25 @@ check('resync lost range', (model.read(LOST_FIRST_LO), model.read(LOST_COUNT)), 
 check('one skip for a resync', event_seqs(model), [100, 101, 103])
 check('EVENT_BASE after start has no effect', model.read(EVENT_SEQ_LO), 104)
 
+# A lagging copy after a resync is a duplicate, and N never moves back
+model = block()
+stream(model, 'A', 1000, [pkt(1, 2), pkt(3, 1)])
+model.write(2000, CTRL, 7)
+model.packet('B', 2200, w.heartbeat(SID, 0))
+stream(model, 'B', 2400, [pkt(3, 1), pkt(4, 1)])
+model.run()
+check('resync floor delivers once', seqs(model), [1001, 1002, 1003, 1004])
+check('resync floor duplicate', model.line_count('B', 'DUP'), 1)
+check('resync floor loses nothing', model.counts['GAPS_LOST'], 0)
+
+# A session write starts a new sequence space
+model = block()
+stream(model, 'A', 1000, [pkt(5, 2)])
+model.write(2000, SESSION_HI, SID >> 32)
+stream(model, 'A', 2200, [pkt(0, 1), pkt(1, 1)])
+model.run()
+check('session write clears N', seqs(model), [1005, 1006, 1001])
+
 model = block()
 stream(model, 'A', 1000, [pkt(1, 2)])
 model.write(2000, SESSION_LO, 5)
