@@ -85,7 +85,7 @@ elab-fh:
 	$(YOSYS) -q -l $(BUILD)/elab/fh.log -p "read_slang -DSYNTHESIS -F $(FH_F) --top qlb_fh_top; script syn/elab_fh.ys"
 
 # TESTS
-UNITS := ingress_cfg order_table ladder best sched delta ot_addq
+UNITS := ingress_cfg order_table ladder best sched delta ot_addq fh_decode fh_arb
 
 test: unit tb-test
 
@@ -93,7 +93,7 @@ unit: $(addprefix unit-,$(UNITS))
 
 # Each unit test logs in full to its build folder and prints only its summary
 UNIT_RUN = mkdir -p $(BUILD)/unit; log=$(BUILD)/unit/$(1).log; \
-	if $(2) > $$log 2>&1; then grep -E "passed|failed|latency|error" $$log | sed 's/^/$(1): /'; \
+	if $(2) > $$log 2>&1; then grep -E "passed|failed|latency|error|measure" $$log | sed 's/^/$(1): /'; \
 	else tail -30 $$log; echo "$(1): FAILED, full log in $$log"; exit 1; fi
 
 unit-ingress_cfg:
@@ -116,6 +116,12 @@ unit-delta:
 
 unit-ot_addq:
 	@$(call UNIT_RUN,ot_addq,dv/unit/ot_addq/run.sh $(BUILD)/unit/ot_addq)
+
+unit-fh_decode:
+	@$(call UNIT_RUN,fh_decode,dv/fh/unit/decode/run.sh $(BUILD)/unit/fh_decode)
+
+unit-fh_arb:
+	@$(call UNIT_RUN,fh_arb,dv/fh/unit/arb/run.sh $(BUILD)/unit/fh_arb)
 
 include dv/tb/tb.mk
 include dv/xcheck/xcheck.mk

@@ -89,8 +89,9 @@ o_dup          out    per line, a duplicate was popped
 o_based        out    N is defined
 o_next         out    N
 o_moved        out    N moved by a take or a loss in the previous cycle
-o_stuck        out    the last decision took nothing and A or B holds a head
-                      that is ahead
+o_stuck        out    the last decision found no head that can be taken, and A
+                      or B holds a head that is ahead (a head waiting only on
+                      a full reader queue can be taken, so it is no gap)
 o_both_ahead   out    A and B both held heads that were ahead
 o_gap_end      out    G, the lowest sequence of the heads ahead on A and B
 i_lose         in     declare the gap lost, held until o_lost or until N reaches G
@@ -122,7 +123,9 @@ its front, four words a cycle, from the line that holds it. It turns each
 packet into chunks of 32 bytes starting at the packet's first byte, the last
 chunk holding the rest, and pulses ``o_read_done`` of the line once the last
 read of a packet has been issued. A skip entry becomes one chunk with ``skip``
-set. A chunk is sent only with a credit, and the reader starts with 4 credits.
+set, whose other fields carry no meaning. The ``count`` of a take and of a
+first chunk is the packet's message count, not what is left after ``first``.
+A chunk is sent only with a credit, and the reader starts with 4 credits.
 
 ``qlb_fh_decode`` keeps the chunks in a byte window and walks the messages of
 each packet from byte 18, one message a cycle, skipping the first ``first``

@@ -229,11 +229,12 @@ messages, and a confirmed gap that closes so is counted as RECOVERED.
 With ``CTRL.RECOVER`` set, the confirmation sends a request for the messages
 [N, N + min(G - N, REQ_MAX)), within 4 cycles. As soon as N reaches the end
 of the last request and the gap is still open, the next request is sent in the
-same way, so a gap longer than REQ_MAX is fetched in chunks with no wait
+same way within 4 cycles, so a gap longer than REQ_MAX is fetched in chunks with no wait
 between them. A progress timer starts at the confirmation and restarts
 whenever N moves, and the budget of REQ_RETRIES retries is restored whenever
 N moves. When REQ_TIMEOUT cycles pass without N moving,
-one retry is used and [N, N + min(G - N, REQ_MAX)) is requested again. A
+one retry is used, [N, N + min(G - N, REQ_MAX)) is requested again, and the
+timer starts over. A
 request waits while ``i_req_tready`` is low. REQUESTS counts every request and
 RETRIES the ones sent by a timeout.
 
@@ -242,8 +243,8 @@ A gap is declared lost:
 - at a timeout when no retry is left;
 - at its confirmation when ``CTRL.RECOVER`` is clear;
 - at once while it is open (confirmed or not) when the words held behind it on
-  line A or B pass HIGH_WATER, or the descriptors held pass three quarters of
-  the line's descriptor FIFO. What a line holds runs from the first word of its
+  line A or B exceed HIGH_WATER, or the descriptors held exceed three quarters
+  of the line's descriptor FIFO (1,536 on A and B). What a line holds runs from the first word of its
   head to its write pointer, the words of a packet being written included.
   Taken packets waiting for the reader are not held.
 
@@ -311,7 +312,8 @@ A write of SESSION_HI or of ``CTRL.RESYNC`` resyncs the block:
   baseline is the larger of that head's sequence and the old N, and a head
   that ends at or below the old N is a duplicate. After a SESSION_HI write,
   which starts a new sequence space, the baseline is the head's sequence;
-- a baseline B above the old N counts [old N, B) as a lost gap, as above. The
+- a baseline B above the old N counts [old N, B) as a lost gap in the
+  registers and counters, as above, with no second skip. The
   old N is the N of the last baseline since reset, and a resync that finds no
   baseline keeps it, and keeps the floor only while no SESSION_HI write came
   after that baseline.

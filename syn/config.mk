@@ -6,7 +6,10 @@ export SYN_DIR  := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export REPO_DIR := $(abspath $(SYN_DIR)/..)
 
 # SOURCES
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/rtl/,$(filter %.sv %.v,$(shell cat $(REPO_DIR)/rtl/qlb.f))) \
+# The feed handler's list adds its own files to the block's, so either top can be synthesized
+QLB_SOURCES := $(filter %.sv %.v,$(shell cat $(REPO_DIR)/rtl/qlb.f))
+FH_SOURCES  := $(filter-out $(QLB_SOURCES),$(filter %.sv %.v,$(shell cat $(REPO_DIR)/rtl/qlb_fh.f)))
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/rtl/,$(QLB_SOURCES) $(FH_SOURCES)) \
                        $(REPO_DIR)/rtl/asap7/qlb_ram_asap7.sv
 export VERILOG_DEFINES = -DQLB_ASAP7
 export SDC_FILE        = $(SYN_DIR)/constraints.sdc

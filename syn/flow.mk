@@ -21,7 +21,9 @@ FLOW    = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFI
           DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(SYN_CORES) $(if $(filter $(ABC_AREA_UNITS),$(1)),ABC_AREA=1)
 WC_LIBS = $(shell $(call FLOW,qlb_top) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//')
 
-RTL_FILES := $(addprefix rtl/,$(filter %.sv %.v,$(shell cat rtl/qlb.f))) rtl/asap7/qlb_ram_asap7.sv
+QLB_SOURCES := $(filter %.sv %.v,$(shell cat rtl/qlb.f))
+FH_SOURCES  := $(filter-out $(QLB_SOURCES),$(filter %.sv %.v,$(shell cat rtl/qlb_fh.f)))
+RTL_FILES   := $(addprefix rtl/,$(QLB_SOURCES) $(FH_SOURCES)) rtl/asap7/qlb_ram_asap7.sv
 SETUP     := syn/config.mk syn/constraints.sdc
 TIMING    := syn/sta.tcl syn/constraints.sdc
 
@@ -39,7 +41,7 @@ block: $(call REPORTS,qlb_top)/summary.txt
 # SOURCES OF EACH UNIT
 # The frontend lists the files that the unit's hierarchy parses, so a unit run
 # is reused until one of its own files changes.
-$(SYN_HOME)/deps/%.mk: rtl/qlb.f $(RTL_FILES)
+$(SYN_HOME)/deps/%.mk: rtl/qlb.f rtl/qlb_fh.f $(RTL_FILES)
 	@mkdir -p $(@D)
 	$(SLANG) -q --parse-only --depfile-trim --Mmodule $@.files -DQLB_ASAP7 -DSYNTHESIS --top $* $(RTL_FILES) \
 	  > $@.log 2>&1 || { cat $@.log; exit 1; }

@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+
+import argparse
+import random
+
+HDR_BYTES = 18
+CHUNK_BYTES = 32
+MAX_PKT_BYTES = 1472
+
+ADD, MODIFY, DELETE, EXECUTE, CLEAR = 0x41, 0x55, 0x44, 0x45, 0x43
+SYSTEM, TRADE, STATUS = 0x53, 0x50, 0x48
+BOOK_BODY = {ADD: 22, MODIFY: 21, DELETE: 13, EXECUTE: 17, CLEAR: 6}
+BOOK_TYPE = {ADD: 0, MODIFY: 1, DELETE: 2, EXECUTE: 3, CLEAR: 4}
+SKIPPED_TYPES = (SYSTEM, TRADE, STATUS)
+
+
+# MESSAGES
+def book_body(rng, kind, extra):
+    body = bytearray(rng.getrandbits(8) for _ in range(BOOK_BODY[kind] + extra))
+    body[0] = kind
+    return bytes(body)
+
+
+def short_body(rng, kind):
+    length = rng.randint(6, BOOK_BODY[kind] - 1)
+    body = bytearray(rng.getrandbits(8) for _ in range(length))
+    body[0] = kind
+    return bytes(body)
+
+
+def other_body(rng, kind, length):
+    body = bytearray(rng.getrandbits(8) for _ in range(length))
+    body[0] = kind
+    return bytes(body)
+
+
+def unknown_type(rng):
+    while True:
+        kind = rng.getrandbits(8)
+        if kind not in BOOK_BODY and kind not in SKIPPED_TYPES:
+            return kind
+
+
+def random_body(rng, mix):
+    roll = rng.random()
+    if roll < mix["book"]:
+        kind = rng.choice(list(BOOK_BODY))
+        extra = rng.randint(1, 60) if rng.random() < mix["long"] else 0
+        return book_body(rng, kind, extra)
+    roll -= mix["book"]
+    if roll < mix["skipped"]:
+        length = rng.randint(6, 40) if rng.random() < 0.7 else rng.randint(41, 300)
+        return other_body(rng, rng.choice(SKIPPED_TYPES), length)
+    roll -= mix["skipped"]
+    if roll < mix["unknown"]:
+        length = rng.randint(6, 40) if rng.random() < 0.7 else rng.randint(41, 200)
+        return other_body(rng, unknown_type(rng), length)
+    kind = rng.choice([k for k in BOOK_BODY if k != CLEAR])
+    return short_body(rng, kind)
+
+
+def packet(rng, seq, bodies):
+    data = bytearray(rng.getrandbits(8) for _ in range(8))
+    data += seq.to_bytes(8, "big") + len(bodies).to_bytes(2, "big")
+    for body in bodies:
+        data += len(body).to_bytes(2, "big") + body
+    assert len(data) <= MAX_PKT_BYTES
+    return bytes(data)
+
+
+def fill_packet(rng, seq, mix, max_msgs):
+    bodies = []
+    size = HDR_BYTES
+    for _ in range(rng.randint(1, max_msgs)):
+        body = random_body(rng, mix)
+        if size + 2 + len(body) > MAX_PKT_BYTES:
+            break
+        bodies.append(body)
+        size += 2 + len(body)
+    if not bodies:
+        bodies.append(book_body(rng, DELETE, 0))
+    return packet(rng, seq, bodies), len(bodies)
+
+
+# REFERENCE MODEL
+class Model:
+    def __init__(self, base, feed):
+        self.seq = base
+        self.feed = feed
+        self.events = []
+        self.skipped = 0
+        self.unknown = 0
+
+    def packet(self, data, first):
+        count = int.from_bytes(data[16:18], "big")
+        pos = HDR_BYTES
+        for index in range(count):
+            length = int.from_bytes(data[pos:pos + 2], "big")
+            body = data[pos + 2:pos + 2 + length]
+            pos += 2 + length
+            if index >= first:
+                self.message(body)
+        assert pos == len(data)
+
+    def message(self, body):
+        kind = body[0]
+        if kind in SKIPPED_TYPES:
+            self.skipped += 1
+            return
+        if kind not in BOOK_BODY or len(body) < BOOK_BODY[kind]:
+            self.unknown += 1
+            return
+
+        def field(offset, size):
+            return int.from_bytes(body[offset:offset + size], "big")
+
+        order = 0 if kind == CLEAR else field(5, 8)
+        price = field(14, 4) if kind == ADD else field(13, 4) if kind == MODIFY else 0
+        qty = {ADD: 18, MODIFY: 17, EXECUTE: 13}.get(kind)
+        qty = field(qty, 4) if qty is not None else 0
+        side = body[13] & 1 if kind == ADD else 0
+        tdata = order | price << 64 | qty << 96
+        tuser = self.seq | field(1, 4) << 64 | side << 96 | BOOK_TYPE[kind] << 97
+        self.events.append((tdata, tuser, self.feed))
+        self.seq = (self.seq + 1) & (2**64 - 1)
+
+    def skip(self):
+        self.seq = (self.seq + 1) & (2**64 - 1)
+
+
+# STIMULUS
+class Case:
+    def __init__(self, path, rng, base, feed):
+        self.out = open(path, "w")
+        self.rng = rng
+        self.model = Model(base, feed)
+        self.next_seq = rng.getrandbits(40)
+
+    def knob(self, name, value):
+        self.out.write(f"K {name} {value}\n")
+
+    def base(self, value):
+        self.out.write(f"E {value:016x}\n")
+
+    def packet(self, data, first):
+        count = int.from_bytes(data[16:18], "big")
+        for offset in range(0, len(data), CHUNK_BYTES):
+            piece = data[offset:offset + CHUNK_BYTES]
+            sop = int(offset == 0)
+            eop = int(offset + CHUNK_BYTES >= len(data))
+            value = int.from_bytes(piece, "little")
+            self.out.write(f"C {sop} {eop} 0 {first if sop else 0} "
+                           f"{count if sop else 0} {len(piece)} {value:064x}\n")
+        self.model.packet(data, first)
+
+    def random_packet(self, mix, max_msgs=12, first_rate=0.3):
+        data, count = fill_packet(self.rng, self.next_seq, mix, max_msgs)
+        first = self.rng.randint(1, count - 1) if count > 1 and self.rng.random() < first_rate else 0
+        self.next_seq += count
+        self.packet(data, first)
+
+    def skip(self):
+        self.out.write("C 0 0 1 0 0 0 " + "0" * 64 + "\n")
+        self.model.skip()
+
+    def feed(self, value):
+        self.model.feed = value
+        self.out.write(f"F {value} {len(self.model.events)}\n")
+
+    def feed_in_stall(self, value, depth):
+        """Stall o_ev until the FIFO is full, then change FEED: only the next events carry it."""
+        self.out.write(f"Z {value} {len(self.model.events)}\n")
+        self.stall_mark = (len(self.model.events) + depth, value)
+
+    def measure_begin(self):
+        self.mark = len(self.model.events)
+        self.out.write(f"M {self.mark}\n")
+
+    def measure_end(self):
+        self.out.write(f"N {len(self.model.events)}\n")
+
+    def close(self):
+        if hasattr(self, "stall_mark"):
+            mark, value = self.stall_mark
+            events = self.model.events
+            for index in range(mark, len(events)):
+                events[index] = (events[index][0], events[index][1], value)
+        for tdata, tuser, tid in self.model.events:
+            self.out.write(f"V {tdata:032x} {tuser:025x} {tid}\n")
+        m = self.model
+        self.out.write(f"T {len(m.events)} {m.skipped} {m.unknown} {m.seq:016x}\n")
+        self.out.close()
+
+
+MIX = {"book": 0.7, "skipped": 0.12, "unknown": 0.08, "short": 0.10, "long": 0.15}
+BOOK_ONLY = {"book": 1.0, "skipped": 0.0, "unknown": 0.0, "short": 0.0, "long": 0.0}
+
+
+# CASES
+def case_types(case, rng):
+    case.knob("ready", 100)
+    every = [book_body(rng, k, 0) for k in BOOK_BODY]
+    every += [book_body(rng, k, rng.randint(1, 40)) for k in BOOK_BODY]
+    every += [short_body(rng, k) for k in BOOK_BODY if k != CLEAR]
+    every += [other_body(rng, k, BOOK_BODY[k] - 1) for k in BOOK_BODY if k != CLEAR]
+    every += [other_body(rng, k, rng.choice([6, 20, 33, 120])) for k in SKIPPED_TYPES]
+    every += [other_body(rng, unknown_type(rng), rng.choice([6, 31, 64])) for _ in range(4)]
+    for body in every:
+        case.packet(packet(rng, case.next_seq, [body]), 0)
+        case.next_seq += 1
+    case.packet(packet(rng, case.next_seq, every), 0)
+    case.packet(packet(rng, case.next_seq, every), 7)
+    case.packet(packet(rng, case.next_seq, every), len(every) - 1)
+
+
+def case_random(case, rng, packets, skips):
+    case.knob("ready", rng.choice([30, 60, 90]))
+    case.knob("gap", rng.choice([0, 20, 50]))
+    for _ in range(packets):
+        if rng.random() < skips:
+            for _ in range(rng.randint(1, 2)):
+                case.skip()
+        case.random_packet(MIX, max_msgs=rng.choice([4, 12, 40]))
+
+
+def case_long(case, rng):
+    case.knob("ready", 70)
+    for _ in range(40):
+        bodies = []
+        size = HDR_BYTES
+        for _ in range(rng.randint(1, 6)):
+            if rng.random() < 0.5:
+                body = other_body(rng, rng.choice(SKIPPED_TYPES + (unknown_type(rng),)),
+                                  rng.randint(31, 400))
+            else:
+                body = book_body(rng, rng.choice(list(BOOK_BODY)), rng.randint(9, 200))
+            if size + 2 + len(body) <= MAX_PKT_BYTES:
+                bodies.append(body)
+                size += 2 + len(body)
+        first = rng.randint(0, len(bodies) - 1)
+        case.packet(packet(rng, case.next_seq, bodies), first)
+        case.next_seq += len(bodies)
+
+
+def case_skips(case, rng):
+    case.knob("ready", 50)
+    case.skip()
+    for _ in range(60):
+        for _ in range(rng.choice([0, 0, 1, 3])):
+            case.skip()
+        case.random_packet(MIX, max_msgs=6)
+    case.skip()
+
+
+def case_stall(case, rng):
+    case.knob("ready", 5)
+    for _ in range(80):
+        case.random_packet(BOOK_ONLY, max_msgs=30, first_rate=0.1)
+
+
+def case_base_feed(case, rng):
+    case.knob("ready", 80)
+    for _ in range(3):
+        case.base(rng.getrandbits(64))
+    case.base(case.model.seq)
+    for feed in (rng.randint(0, 3), rng.randint(0, 3), 3):
+        case.feed(feed)
+        for _ in range(15):
+            case.random_packet(MIX, max_msgs=8)
+
+
+def case_feed_stall(case, rng):
+    case.knob("ready", 100)
+    for _ in range(5):
+        case.random_packet(BOOK_ONLY, max_msgs=4)
+    case.feed_in_stall((case.model.feed + 1) % 4, 16)
+    for _ in range(20):
+        case.random_packet(MIX, max_msgs=6, first_rate=0.0)
+
+
+def case_rate(case, rng):
+    case.knob("ready", 100)
+    case.random_packet(BOOK_ONLY, max_msgs=4)
+    case.measure_begin()
+    for _ in range(80):
+        count = rng.choice([1, 2, 3, 4, 5, rng.randint(1, (MAX_PKT_BYTES - HDR_BYTES) // 8)])
+        bodies = [book_body(rng, CLEAR, 0) for _ in range(count)]
+        case.packet(packet(rng, case.next_seq, bodies), 0)
+        case.next_seq += count
+    case.measure_end()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("seed", type=int)
+    parser.add_argument("out")
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    base = rng.getrandbits(64) if args.case != "types" else 1
+    case = Case(args.out, rng, base, rng.randint(0, 3))
+    case.base(base)
+    case.feed(case.model.feed)
+    name = args.case
+    if name == "types":
+        case_types(case, rng)
+    elif name == "random":
+        case_random(case, rng, 300, 0.1)
+    elif name == "long":
+        case_long(case, rng)
+    elif name == "skips":
+        case_skips(case, rng)
+    elif name == "stall":
+        case_stall(case, rng)
+    elif name == "base_feed":
+        case_base_feed(case, rng)
+    elif name == "feed_stall":
+        case_feed_stall(case, rng)
+    elif name == "rate":
+        case_rate(case, rng)
+    else:
+        raise SystemExit(f"unknown case {name}")
+    case.close()
+
+
+if __name__ == "__main__":
+    main()
