@@ -125,7 +125,15 @@ chunk holding the rest, and pulses ``o_read_done`` of the line once the last
 read of a packet has been issued. A skip entry becomes one chunk with ``skip``
 set, whose other fields carry no meaning. The ``count`` of a take and of a
 first chunk is the packet's message count, not what is left after ``first``.
-A chunk is sent only with a credit, and the reader starts with 4 credits.
+A chunk is sent only with a credit, and the reader starts with 8 credits, which
+cover the 5 cycles from a returned credit to the chunk it pays for at one
+message a cycle.
+
+The chunk's data is the line's registered read data through the three-way
+line select, not a flop of the reader, which saves a cycle of latency and of
+the credit loop. Every read takes four words, so the last read of a packet can
+return words past its end, which may be under write in that cycle. The
+decoder never uses them.
 
 ``qlb_fh_decode`` keeps the chunks in a byte window and walks the messages of
 each packet from byte 18, one message a cycle, skipping the first ``first``

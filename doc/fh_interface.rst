@@ -131,7 +131,8 @@ and its extra bytes are ignored. System event (0x53), trade (0x50) and trading
 status (0x48) messages, of any body length, are skipped and counted as SKIPPED.
 Any other type, and a book message whose body is shorter than its layout, is
 skipped and counted as UNKNOWN. Skipped messages still use their sequence
-numbers.
+numbers. Only delivered messages are counted, so the first messages of a
+packet that overlaps one already taken are not.
 
 Line checks and buffering
 -------------------------

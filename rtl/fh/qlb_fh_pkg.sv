@@ -14,7 +14,7 @@ package qlb_fh_pkg;
   localparam int HIGH_WATER_RESET = LINE_WORDS * 3 / 4;
   localparam int TAKE_DEPTH = 4;  // reader queue
   localparam int CHUNK_BYTES = 32;  // reader to decoder, four words
-  localparam int CHUNK_CREDITS = 4;  // chunks the decoder can take
+  localparam int CHUNK_CREDITS = 8;  // chunks the decoder can take, past the 5-cycle credit loop
   localparam int EV_FIFO_DEPTH = 16;
 
   // FIELD WIDTHS
