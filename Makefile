@@ -67,6 +67,8 @@ lint-format:
 # Register maps of the interface note, the C header and qlb_cfg
 lint-regs:
 	$(PYTHON) scripts/check_regs.py
+	$(PYTHON) scripts/check_regs.py --note doc/fh_interface.rst --header sw/include/qlb_fh_regs.h \
+	  --rtl rtl/fh/qlb_fh_cfg.sv --prefix QLB_FH_ --array is_line_count=LINE_CNT
 
 # ELABORATION
 # Both sizes are checked. The event-port check reads a JSON dump, which is

@@ -338,7 +338,9 @@ A 64-bit register is two words. A write of its low word is held and takes
 effect with the next write of its high word, which takes the low word last
 written since reset (its reset value if there was none). A read of its low word returns
 the low word and holds the high word, which the next read of the high word
-returns.
+returns once. A read of the high word with no low-word read before it returns
+the live high word. A low word waiting for its high word is not seen in reads.
+A write of SESSION_HI resyncs whatever its strobes.
 
 The C header ``sw/include/qlb_fh_regs.h`` gives every offset, field and value
 of this table. The reset column is the full-size build.
@@ -389,6 +391,7 @@ HIGH_WATER resets to three quarters of the A and B buffer (0x00000180 in the
 reduced build). PACKETS counts the packets stored, heartbeats included. The
 counters are 32 bits, saturate at 0xFFFFFFFF and clear on
 ``CTRL.COUNTER_CLEAR``. MSGS_LOST and LOST_COUNT saturate in the same way.
+LOST_FIRST and LOST_COUNT record the last loss and are not cleared.
 
 =====  ==========  ==============================================================
 Bit    IRQ source  Set when

@@ -14,6 +14,10 @@ MEMBER = re.compile(r'\+(\d+) ([A-Z][A-Z0-9_]*)')
 
 # Array decodes of qlb_cfg and the signal that each one drives
 RTL_ARRAYS = {'book_state': 'BOOK_STATE', 'is_feed_count': 'FEED_CNT', 'is_book_count': 'BOOK_CNT'}
+DEFAULT_NOTE = 'doc/interface.rst'
+DEFAULT_HEADER = 'sw/include/qlb_regs.h'
+DEFAULT_RTL = 'rtl/units/qlb_cfg.sv'
+DEFAULT_PREFIX = 'QLB_'
 
 
 class ParseError(Exception):
@@ -115,21 +119,21 @@ def macro_value(body, params, values, where):
     return eval(expr, {'__builtins__': {}})
 
 
-def parse_header(path):
+def parse_header(path, prefix):
     registers, values = {}, {}
     for lineno, line in enumerate(path.read_text().splitlines(), 1):
         where = f'{path}:{lineno}'
         code = re.sub(r'/\*.*?\*/', '', line).strip()
-        if not code.startswith('#define QLB_'):
+        if not code.startswith(f'#define {prefix}'):
             continue
-        if code.startswith('#define QLB_REG_'):
-            scalar = re.fullmatch(r'#define QLB_REG_([A-Z0-9_]+)\s+(0x[0-9A-Fa-f]+)u', code)
-            array = re.fullmatch(r'#define QLB_REG_([A-Z0-9_]+)\(([a-z, ]+)\)\s+(.+)', code)
+        if code.startswith(f'#define {prefix}REG_'):
+            scalar = re.fullmatch(rf'#define {prefix}REG_([A-Z0-9_]+)\s+(0x[0-9A-Fa-f]+)u', code)
+            array = re.fullmatch(rf'#define {prefix}REG_([A-Z0-9_]+)\(([a-z, ]+)\)\s+(.+)', code)
             if not (scalar or array):
                 raise ParseError(f'{where}: cannot parse register offset: {line!r}')
             name = (scalar or array).group(1)
             if name in registers:
-                raise ParseError(f'{where}: QLB_REG_{name} is defined twice')
+                raise ParseError(f'{where}: {prefix}REG_{name} is defined twice')
             if scalar:
                 registers[name] = (int(scalar.group(2), 16), None, lineno)
             else:
@@ -139,19 +143,19 @@ def parse_header(path):
                 stride = macro_value(array.group(3), params, [1] + zeros[1:], where) - base
                 registers[name] = (base, stride, lineno)
             continue
-        value = re.fullmatch(r'#define (QLB_[A-Z0-9_]+)\s+(0x[0-9A-Fa-f]+u?|\d+u?)', code)
+        value = re.fullmatch(rf'#define ({prefix}[A-Z0-9_]+)\s+(0x[0-9A-Fa-f]+u?|\d+u?)', code)
         if value:
             values[value.group(1)] = number(value.group(2))
-        elif re.match(r'#define QLB_[A-Z0-9_]+_(RESET|VALUE)\b', code):
+        elif re.match(rf'#define {prefix}[A-Z0-9_]+_(RESET|VALUE)\b', code):
             raise ParseError(f'{where}: cannot parse value: {line!r}')
     if not registers:
-        raise ParseError(f'{path}: no QLB_REG_ offsets')
+        raise ParseError(f'{path}: no {prefix}REG_ offsets')
     return registers, values
 
 
 # RTL REGISTER FILE
 
-def parse_rtl(path):
+def parse_rtl(path, arrays):
     registers = {}
     lines = path.read_text().splitlines()
     for index, line in enumerate(lines):
@@ -174,15 +178,15 @@ def parse_rtl(path):
             signal = re.match(r'\s*assign (\w+)\s*=', line)
             if not signal and index + 1 < len(lines):
                 signal = re.match(r'\s*misc_word\s*=\s*(\w+);', lines[index + 1])
-            if not signal or signal.group(1) not in RTL_ARRAYS:
+            if not signal or signal.group(1) not in arrays:
                 raise ParseError(f'{where}: cannot tell which array this decode selects: {line.strip()!r}')
             offset = int(decode.group(2), 16) << (int(decode.group(1)) + 2)
-            if RTL_ARRAYS[signal.group(1)] in registers:
-                raise ParseError(f'{where}: a second decode for {RTL_ARRAYS[signal.group(1)]}')
-            registers[RTL_ARRAYS[signal.group(1)]] = (offset, lineno)
+            if arrays[signal.group(1)] in registers:
+                raise ParseError(f'{where}: a second decode for {arrays[signal.group(1)]}')
+            registers[arrays[signal.group(1)]] = (offset, lineno)
     if not registers:
         raise ParseError(f'{path}: no ADDR_ localparams')
-    missing = set(RTL_ARRAYS.values()) - set(registers)
+    missing = set(arrays.values()) - set(registers)
     if missing:
         raise ParseError(f'{path}: no decode found for {", ".join(sorted(missing))}')
     return registers
@@ -190,7 +194,7 @@ def parse_rtl(path):
 
 # COMPARISON
 
-def compare(rows, header, values, rtl):
+def compare(rows, header, values, rtl, prefix, unit):
     errors = []
     note = {}
     for row in rows:
@@ -217,7 +221,7 @@ def compare(rows, header, values, rtl):
             errors.append(f"{name}: note gives 0x{row['offset']:03X}, header line {header_line} "
                           f"gives 0x{header_offset:03X}")
         if rtl_offset != row['offset']:
-            errors.append(f"{name}: note gives 0x{row['offset']:03X}, qlb_cfg line {rtl_line} "
+            errors.append(f"{name}: note gives 0x{row['offset']:03X}, {unit} line {rtl_line} "
                           f"gives 0x{rtl_offset:03X}")
         if header_stride != row['stride']:
             errors.append(f"{name}: note gives stride {row['stride']}, header gives {header_stride}")
@@ -225,15 +229,16 @@ def compare(rows, header, values, rtl):
     for row in rows:
         name = row['name']
         if row['reset'] is not None:
-            macro = next((m for m in (f'QLB_{name}_RESET', f'QLB_{name}_VALUE') if m in values), None)
+            macro = next((m for m in (f'{prefix}{name}_RESET', f'{prefix}{name}_VALUE') if m in values),
+                         None)
             if macro is None:
-                errors.append(f'{name}: header has no QLB_{name}_RESET or QLB_{name}_VALUE')
+                errors.append(f'{name}: header has no {prefix}{name}_RESET or {prefix}{name}_VALUE')
             elif values[macro] != row['reset']:
                 errors.append(f"{name}: note gives reset 0x{row['reset']:08X}, {macro} is "
                               f"0x{values[macro]:08X}")
         if row['stride'] is not None:
             for member_offset, member in MEMBER.findall(row['fields']):
-                macro = f'QLB_{name}_{member}'
+                macro = f'{prefix}{name}_{member}'
                 if macro not in values:
                     errors.append(f'{name}: header has no {macro}')
                 elif values[macro] * 4 != int(member_offset):
@@ -242,30 +247,55 @@ def compare(rows, header, values, rtl):
     return errors
 
 
+def array_decode(text):
+    match = re.fullmatch(r'([a-z_][a-z0-9_]*)=([A-Z][A-Z0-9_]*)', text)
+    if not match:
+        raise argparse.ArgumentTypeError(f'expected SIGNAL=ARRAY, got {text!r}')
+    return match.group(1), match.group(2)
+
+
 def main():
-    parser = argparse.ArgumentParser(description='Compare the register map of the interface note, '
-                                     'the C header and qlb_cfg.')
+    parser = argparse.ArgumentParser(description='Compare the register map of an interface note, '
+                                     'its C header and its register unit. The defaults are those '
+                                     'of qlb_top.')
     parser.add_argument('--root', type=Path, default=Path(__file__).resolve().parent.parent)
+    parser.add_argument('--note', type=Path, default=Path(DEFAULT_NOTE),
+                        help='interface note, relative to the root')
+    parser.add_argument('--header', type=Path, default=Path(DEFAULT_HEADER),
+                        help='C header, relative to the root')
+    parser.add_argument('--rtl', type=Path, default=Path(DEFAULT_RTL),
+                        help='register unit, relative to the root')
+    parser.add_argument('--prefix', default=DEFAULT_PREFIX,
+                        help='macro prefix of the header, offsets being PREFIX + REG_ + name')
+    parser.add_argument('--array', type=array_decode, action='append', metavar='SIGNAL=ARRAY',
+                        help='an array decode of the register unit and the array it selects, '
+                        'given once for each array (default: those of qlb_cfg)')
     args = parser.parse_args()
-    note_path = args.root / 'doc' / 'interface.rst'
-    header_path = args.root / 'sw' / 'include' / 'qlb_regs.h'
-    rtl_path = args.root / 'rtl' / 'units' / 'qlb_cfg.sv'
+    if not re.fullmatch(r'[A-Z][A-Z0-9]*_(?:[A-Z0-9]+_)*', args.prefix):
+        parser.error(f'prefix {args.prefix!r} must be upper case and end in _')
+    arrays = RTL_ARRAYS if args.array is None else dict(args.array)
+    if args.array is not None and len(arrays) != len(args.array):
+        parser.error('an array decode signal is given twice')
+    note_path = args.root / args.note
+    header_path = args.root / args.header
+    rtl_path = args.root / args.rtl
+    unit = rtl_path.stem
 
     try:
         rows = parse_note(note_path)
-        header, values = parse_header(header_path)
-        rtl = parse_rtl(rtl_path)
+        header, values = parse_header(header_path, args.prefix)
+        rtl = parse_rtl(rtl_path, arrays)
     except (OSError, ParseError) as error:
         print(f'check_regs: {error}', file=sys.stderr)
         return 2
 
-    errors = compare(rows, header, values, rtl)
+    errors = compare(rows, header, values, rtl, args.prefix, unit)
     for error in errors:
         print(f'check_regs: {error}', file=sys.stderr)
     if errors:
         print(f'check_regs: {len(errors)} mismatches', file=sys.stderr)
         return 1
-    print(f'check_regs: {len(rows)} registers agree in the note, the header and qlb_cfg')
+    print(f'check_regs: {len(rows)} registers agree in the note, the header and {unit}')
     return 0
 
 

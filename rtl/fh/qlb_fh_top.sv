@@ -140,6 +140,10 @@ module qlb_fh_top
       };
   assign o_r_tready = tready[LINE_R];
 
+  // A and B never stop, and the hold guard watches A and B only
+  logic unused_line_status;
+  assign unused_line_status = &{1'b0, tready[LINE_B:LINE_A], held_words[LINE_R], held_desc[LINE_R]};
+
   // LINE BUFFERS
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
     localparam bit IS_REPLAY = (line == LINE_R);
@@ -312,5 +316,25 @@ module qlb_fh_top
       .i_count_skipped  (count_skipped),
       .i_count_unknown  (count_unknown)
   );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ev_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ev_tvalid && !i_ev_tready |=> o_ev_tvalid && $stable(
+      {o_ev_tdata, o_ev_tuser, o_ev_tid}
+  ));
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_tvalid && !i_req_tready |=> o_req_tvalid && $stable(
+      o_req_tdata
+  ));
+  a_ab_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &tready[LINE_B:LINE_A]);
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_ev_tvalid, o_req_tvalid, o_r_tready, o_irq}
+  ));
+`endif
 
 endmodule
