@@ -125,6 +125,11 @@ unit-fh_decode:
 unit-fh_arb:
 	@$(call UNIT_RUN,fh_arb,dv/fh/unit/arb/run.sh $(BUILD)/unit/fh_arb)
 
+# Feed handler into qlb_top, both at the reduced size
+.PHONY: fh-sys
+fh-sys:
+	@$(call UNIT_RUN,fh_sys,dv/fh/sys/run.sh $(BUILD)/fh_sys)
+
 include dv/tb/tb.mk
 include dv/xcheck/xcheck.mk
 include cov/coverage.mk

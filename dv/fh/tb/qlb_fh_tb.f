@@ -1,0 +1,9 @@
+qlb_fh_tb_pkg.sv
+qlb_fh_tb_line.sv
+qlb_fh_tb_replay.sv
+qlb_fh_tb_host.sv
+qlb_fh_tb_consumer.sv
+qlb_fh_tb_check.sv
+qlb_fh_tb_assert.sv
+qlb_fh_tb_measure.sv
+qlb_fh_tb.sv

@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import resource
+import signal
+import subprocess
+import sys
+import time
+
+
+# Figures where a lower value is the worse one
+LOW_IS_WORSE = {"event_rate"}
+
+# A case is held to its own processor time, which a loaded machine does not
+# stretch. The wall-clock limit only catches a child that stops using the
+# processor without exiting, so it is set far above the processor limit.
+CPU_LIMIT = 600
+WALL_FACTOR = 4
+CPU_GRACE = 10  # SIGXCPU first, SIGKILL this much later
+
+
+def read_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def judge(name, log, code):
+    text = log.read_text(errors="replace").splitlines() if log.exists() else []
+    passed = code == 0 and f"RESULT PASS {name}" in text
+    first = next((line for line in text
+                  if line.startswith("FAIL") or "%Error" in line or "%Fatal" in line), None)
+    if not passed and first is None:
+        if code < 0:
+            first = f"stopped by {signal.Signals(-code).name}, no result line"
+        else:
+            first = f"exit code {code}, no result line"
+    return passed, first
+
+
+# Reap the child with wait4 to get its own processor time. It is polled rather
+# than waited on, so that the wall-clock kill can only reach a child that has
+# not been reaped yet and whose process id is therefore still its own.
+def watch(child, cpu_limit, wall_limit):
+    try:
+        resource.prlimit(child.pid, resource.RLIMIT_CPU, (cpu_limit, cpu_limit + CPU_GRACE))
+    except ProcessLookupError:
+        pass
+    deadline = time.monotonic() + wall_limit
+    pause = 0.01
+    late = False
+    while True:
+        pid, state, usage = os.wait4(child.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
+            late = True
+            os.kill(child.pid, signal.SIGKILL)
+            pid, state, usage = os.wait4(child.pid, 0)
+            break
+        time.sleep(pause)
+        pause = min(2 * pause, 0.5)
+    code = os.waitstatus_to_exitcode(state)
+    cpu = usage.ru_utime + usage.ru_stime
+    if late:
+        limit = "wall-clock"
+    elif code == -signal.SIGXCPU or cpu >= cpu_limit:
+        limit = "processor-time"
+    else:
+        limit = None
+    return code, limit, cpu
+
+
+def run_case(binary, cases, logs, name, plusargs, cpu_limit, wall_limit):
+    log = logs / f"{name}.log"
+    if not (cases / f"{name}.exp").exists():
+        log.write_text(f"FAIL no expected file {name}.exp\n")
+        return False, f"FAIL no expected file {name}.exp", log
+    command = [str(binary), f"+case={name}", f"+cases={cases}", *plusargs]
+    with log.open("w") as out:
+        child = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT)
+        code, limit, cpu = watch(child, cpu_limit, wall_limit)
+    if limit:
+        seconds = cpu_limit if limit == "processor-time" else wall_limit
+        message = f"FAIL {limit} limit of {seconds} s reached, case stopped"
+        with log.open("a") as out:
+            out.write(f"{message} ({cpu:.1f} s processor)\n")
+        return False, message, log
+    passed, first = judge(name, log, code)
+    return passed, first, log
+
+
+def print_figures(names, logs):
+    worst = {}
+    for name in names:
+        log = logs / f"{name}.log"
+        if not log.exists():
+            continue
+        for line in log.read_text(errors="replace").splitlines():
+            fields = line.split()
+            if len(fields) != 3 or fields[0] != "measure":
+                continue
+            try:
+                value = float(fields[2])
+            except ValueError:
+                continue
+            kind = fields[1]
+            lower = kind in LOW_IS_WORSE
+            if kind not in worst or (value < worst[kind][0] if lower else value > worst[kind][0]):
+                worst[kind] = (value, name)
+    for kind, (value, name) in sorted(worst.items()):
+        print(f"worst {kind} {value:g} ({name})")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every feed handler case.")
+    parser.add_argument("--binary", type=pathlib.Path, required=True)
+    parser.add_argument("--cases", type=pathlib.Path, required=True)
+    parser.add_argument("--known", type=pathlib.Path, required=True)
+    parser.add_argument("--logs", type=pathlib.Path, required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--cpu-limit", type=int, default=CPU_LIMIT,
+                        help="processor seconds allowed to each case")
+    parser.add_argument("plusargs", nargs="*")
+    args = parser.parse_args()
+
+    names = sorted(path.stem for path in args.cases.glob("*.fh"))
+    known = read_known(args.known)
+    args.logs.mkdir(parents=True, exist_ok=True)
+    if not args.binary.exists():
+        print(f"no testbench binary {args.binary}")
+        print("0 passed, 1 failed")
+        return 1
+    if not names:
+        print(f"no cases in {args.cases}")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Longest stimulus first, so that the long cases do not start last
+    cases = args.cases.resolve()
+    order = sorted(names, key=lambda name: -(cases / f"{name}.fh").stat().st_size)
+    wall_limit = WALL_FACTOR * args.cpu_limit
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        started = {name: pool.submit(run_case, args.binary, cases, args.logs, name, args.plusargs,
+                                     args.cpu_limit, wall_limit)
+                   for name in order}
+        for name in names:
+            ok, first, log = started[name].result()
+            if ok:
+                passed += 1
+                note = "  (listed as a known issue but passes)" if name in known else ""
+                print(f"pass   {name}{note}")
+            elif name in known:
+                known_failed += 1
+                print(f"known  {name}  {known[name]}  ({log}: {first})")
+            else:
+                failed += 1
+                print(f"fail   {name}  {first}  ({log})")
+
+    stale = sorted(set(known) - set(names))
+    for name in stale:
+        print(f"known issue {name} has no case in {args.cases}")
+    print_figures(names, args.logs)
+    if known_failed:
+        print(f"{known_failed} known issues failed as listed, not counted as failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
