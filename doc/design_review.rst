@@ -316,6 +316,120 @@ A reading of the landed RTL, and the design of the window slides, gave these.
      - make formal-sched_order, make formal-delta_stamp. Both assume the
        condition that the interface note states.
 
+Feed handler plan
+-----------------
+
+The feed handler plan was read by one reviewer who had only the requirements,
+the plan and ``qlb_top``'s event input. The plan was fixed before design work.
+The last column names the runs that set up each case. ``make fh-test`` runs the
+top-level cases of ``dv/tests/cases/fh``, and ``make unit-fh_arb`` and
+``make unit-fh_decode`` the unit testbenches, with the part in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A retried request is answered twice. The first copy is taken, the output
+       stalls, and the second copy is popped as a duplicate by moving the read
+       pointer past it, which frees the first copy's words before the reader
+       has read them.
+     - high
+     - Buffer space is released in packet order. A packet's words are freed
+       once it has been read or dropped and every packet before it on the
+       line has been released.
+     - make fh-test (fh1_answer_twice), make unit-fh_arb (fh1_1, fh1_twice_2)
+   * - A resync during an open gap flushes the held packets, and the next
+       packet sets a baseline 250 messages on, none of them counted. The event
+       sequence restarted at EVENT_BASE, so ``qlb_top`` either drops every
+       event as old or sees no gap.
+     - high
+     - A resync is a lost gap. The range up to the new baseline is counted,
+       the event sequence keeps running and skips one number, and EVENT_BASE
+       loads at reset only. A reset of the feed handler is paired with a
+       resync of the feed in ``qlb_top``.
+     - make fh-test (fh2_resync_gap, session_change), make unit-fh_arb
+       (fh2_3, fh2_plain_4), make fh-sys
+   * - A leads B by 2,000 cycles at full line rate and loses one packet. A
+       reader of 8 bytes a cycle gains only the skipped header bytes on the
+       arriving line, so the backlog takes about 100,000 cycles to drain, and
+       15-byte deletes cap an 8-byte decoder at 0.53 events a cycle.
+     - medium
+     - The line buffer is four interleaved banks, the reader takes four words
+       a cycle, and the decoder walks one message a cycle from a 32-byte
+       window.
+     - make fh-test (fh3_lead_loss, drain_behind_gap, event_rate), make
+       unit-fh_decode (rate_9)
+   * - HIGH_WATER compared the free space of a line buffer. During an output
+       stall the buffer fills with taken but unread packets and a gap is
+       declared lost at once with no request. With small packets the
+       descriptor FIFO fills long before the words do.
+     - medium
+     - The guard compares the words and descriptors held behind the gap, from
+       the first packet that is ahead to the write pointer, and the descriptor
+       FIFO holds a buffer full of the smallest book packets.
+     - make fh-test (fh4_hold_stall, fh4_hold_words, hold_descriptors), make
+       unit-fh_arb (fh4_words_5, fh4_desc_6, fh4_stall_7)
+   * - A gap of 1,000 messages with REQ_MAX 256 and a server that answers at
+       once. The next chunk was requested only after a timeout, each timeout
+       used a retry, and 232 messages were declared lost although every request
+       was answered.
+     - medium
+     - The next chunk is requested as soon as N reaches the end of the last
+       one, the timer restarts whenever N moves, and only a timeout with no
+       progress uses a retry.
+     - make fh-test (fh5_chunks), make unit-fh_arb (fh5_8, chunks_17)
+   * - A drop decided at TLAST was followed by a discard up to the next TLAST,
+       which threw away the next good packet, so an error on A at packet k and
+       on B at packet k + 1 lost k + 1 on both lines.
+     - low
+     - A drop decided at TLAST resumes at the next beat. Only a drop decided
+       before TLAST, a reset or a resync discards up to a TLAST.
+     - make fh-test (fh6_tlast_errors, drop_order)
+
+Feed handler protocol models
+----------------------------
+
+The arbitration and recovery rules were model-checked in Murphi before the
+arbiter and recovery RTL was written (``make model``, described in
+``formal/murphi/README.rst``). Each counterexample changed a rule of the
+interface note and became a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With recovery disabled, a loss at confirmation meets a head that can be
+       taken and is dropped. The take moves N only part of the way to G, and
+       the gap stays confirmed with no request and no timeout, so it hangs
+       until the hold guard or a resync.
+     - high
+     - A loss that meets a take waits, and is made at the next decision that
+       takes nothing while N is below G.
+     - make model (qlb_fh_protocol), COVERED_M1
+   * - After a resync the lagging copy on B arrives first, its sequence below
+       the old N sets the baseline, and messages already delivered are
+       delivered again.
+     - high
+     - After ``CTRL.RESYNC`` the baseline is never below the old N, and a head
+       ending at or below it is a duplicate. A SESSION_HI write starts a new
+       sequence space.
+     - make model (qlb_fh_protocol), COVERED_M2
+   * - A loss raised in the decision that takes the head closing the gap is
+       applied at the next decision with G equal to N, so an empty range is
+       counted and the event sequence skips with nothing missing.
+     - medium
+     - The decision applies a loss only while N is below G, which the compare
+       cycle flops beside the head flags.
+     - make model (qlb_fh_arb_pipe), COVERED_M3
+
 Runs behind the tables
 ----------------------
 

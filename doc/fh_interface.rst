@@ -258,10 +258,12 @@ range. One gap is open at a time, and a second gap behind
 the first is found when the heads reach it. A late packet for a range that has
 been delivered or declared lost is a duplicate.
 
-Within these rules a gap is confirmed within ARB_WAIT + 16 cycles of opening,
-and while a gap is open no more than (REQ_RETRIES + 1) x REQ_TIMEOUT + 16
-cycles pass without N moving or the gap being declared lost, while
-``i_req_tready`` is high.
+Within these rules a gap is confirmed within ARB_WAIT + 16 cycles of opening
+or of the last move of N, and while a gap is confirmed no more than
+(REQ_RETRIES + 1) x REQ_TIMEOUT + 16 cycles pass without N moving or the gap
+being declared lost, while ``i_req_tready`` is high. A gap on one line can
+therefore wait up to ARB_WAIT + (REQ_RETRIES + 1) x REQ_TIMEOUT + 32 cycles in
+all.
 
 Events
 ------

@@ -65,6 +65,7 @@ BLOCK_COUNTERS = ('EVENTS', 'SKIPPED', 'UNKNOWN', 'REQUESTS', 'RETRIES', 'RECOVE
 WRITE_LATENCY = 4
 REQ_LATENCY = 2
 EDGE = 40
+READ_LATENCY = 8  # cycles from a take to its first event
 
 
 def keep_ok(keep):
@@ -240,16 +241,34 @@ class Line:
         self.used = 0
         self.discard = True
         self.releases = deque()
+        self.pending = deque()  # popped, words still in use: (cycle freed, words)
+        self.last_release = 0
         self.counts = dict.fromkeys(LINE_COUNTERS, 0)
 
     def head(self):
         return self.descs[0] if self.descs else None
 
-    def pop(self, now):
+    # Words are freed in packet order, a taken packet's once the reader has
+    # read it, so a duplicate behind it waits too
+    def pop(self, now, release=None):
         desc = self.descs.popleft()
-        self.used -= desc.words
-        self.releases.append((now, desc.words))
+        self.last_release = max(now if release is None else release, self.last_release)
+        self.pending.append((self.last_release, desc.words))
+        self.settle(now)
         return desc
+
+    def settle(self, now):
+        while self.pending and self.pending[0][0] <= now:
+            cycle, nwords = self.pending.popleft()
+            self.used -= nwords
+            self.releases.append((cycle, nwords))
+
+    # The reader can free a packet a window of chunks before the model does
+    def release_soon(self, now):
+        return sum(nwords for cycle, nwords in self.pending if cycle <= now + EDGE)
+
+    def held(self):
+        return self.used - sum(nwords for _, nwords in self.pending)
 
     def flush(self, now):
         while self.descs:
@@ -299,6 +318,7 @@ class FeedHandler:
         self.lost_count = 0
         self.counts = dict.fromkeys(BLOCK_COUNTERS, 0)
         self.event_seq = None
+        self.decode_free = 0
         self.based = False
         self.next_seq = 0
         self.had_base = False
@@ -488,10 +508,12 @@ class FeedHandler:
             return
         reason, beat = check_packet(payload, user, self.session, keep)
         nwords = words(len(payload))
+        line.settle(self.now)
         if name != 'R':
             over = self.overflow_beat(line, nwords, self.lines[name].used)
             slack = self.overflow_beat(line, nwords, line.used + line.recent_release(self.now))
-            if (over is None) != (slack is None):
+            early = self.overflow_beat(line, nwords, line.used - line.release_soon(self.now))
+            if (over is None) != (slack is None) or (over is None) != (early is None):
                 self.hazard('overflow on %s at a release' % name)
             if over is not None and (reason is None or over < beat):
                 reason, beat = OVERFLOW, over
@@ -571,7 +593,9 @@ class FeedHandler:
 
     def take(self, line, head):
         self.check_skew(line.name)
-        line.pop(self.now)
+        # The reader frees a packet's words as the decoder walks it, a message a cycle
+        self.decode_free = max(self.now + READ_LATENCY, self.decode_free) + head.count
+        line.pop(self.now, self.decode_free)
         self.deliver(head, self.next_seq - head.seq)
         self.next_seq = head.end
         self.moved()
@@ -646,7 +670,8 @@ class FeedHandler:
             return False
         for name in ('A', 'B'):
             line = self.lines[name]
-            if line.used > self.high_water or len(line.descs) > line.cap_desc * 3 // 4:
+            line.settle(self.now)
+            if line.held() > self.high_water or len(line.descs) > line.cap_desc * 3 // 4:
                 self.check_timer_edge('hold guard', self.now - MAX_BEATS, self.now)
                 window = self.deadline_window()
                 if window is not None and window[0] - self.margin < self.now:

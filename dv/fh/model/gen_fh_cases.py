@@ -5,7 +5,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import fh_wire as w
-from fh_model import (ARB_WAIT, CTRL, CTRL_ENABLE, CTRL_RECOVER, EVENT_BASE_HI, EVENT_BASE_LO, EVENTS, FEED,
+from fh_model import (decode, event_beat, ARB_WAIT, CTRL, CTRL_ENABLE, CTRL_RECOVER, EVENT_BASE_HI, EVENT_BASE_LO, EVENTS, FEED,
                       HIGH_WATER, ID, IRQ_ENABLE, IRQ_STATUS, LINE_CNT, MASK64, NEXT_SEQ_HI,
                       NEXT_SEQ_LO, REQ_MAX, REQ_RETRIES, REQ_TIMEOUT, RESYNCS, SESSION_HI, SESSION_LO, STATUS,
                       VERSION, FeedHandler, ReplayServer)
@@ -255,14 +255,28 @@ class Case:
         for segment in range(model.segment + 1):
             if segment:
                 exp.append('G')
-            exp += ['V %032x %025x %x' % (tdata, tuser, tid)
-                    for seg, tdata, tuser, tid, _ in model.events if seg == segment]
+            if self.loose and not segment:
+                exp += self.stream_events()
+            else:
+                exp += ['V %032x %025x %x' % (tdata, tuser, tid)
+                        for seg, tdata, tuser, tid, _ in model.events if seg == segment]
             if not self.loose:
                 exp += ['Q %d %d' % (seq, count) for seg, seq, count, _ in model.requests if seg == segment]
         for addr in self.readback():
             exp.append('R %03x %08x' % (addr, model.read(addr)))
         with open(os.path.join(CASE_DIR, self.name + '.exp'), 'w') as out:
             out.write('\n'.join(exp) + '\n')
+
+    # A loose case may deliver any message that the model lost, so it expects
+    # every book message of the feed in order, the event sequence aside
+    def stream_events(self):
+        records = []
+        for seq in sorted(self.feed.copies):
+            decoded = decode(self.feed.copies[seq][2:])
+            if decoded[0] == 'event':
+                tdata, tuser, tid = event_beat(decoded, 0, self.model.feed)
+                records.append('V %032x %025x %x' % (tdata, tuser, tid))
+        return records
 
     def readback(self):
         if self.loose:
@@ -509,6 +523,23 @@ def hold_descriptors():
 @case
 def overflow_both():
     c = Case('overflow_both', 119)
+    cycle = c.setup(high_water=0xFFFF, req_timeout=40000)
+    c.answer(0, 'full', 16000)
+    # Later answers wait for the backlog to drain, so line R never fills
+    for index in range(1, 6):
+        c.answer(index, 'full', 6000)
+    packets = [c.feed.adds(60) for _ in range(72)]
+    end = c.dual(packets, cycle, spacing=250, lose_a={10}, lose_b={10})
+    # The heartbeats after the drain show the packets both lines dropped
+    c.dual([c.feed.heartbeat()], end + 8000, spacing=250)
+    return c
+
+
+@case
+def loose_overflow_release():
+    # Both lines overflow while the backlog drains, so which packets are
+    # dropped depends on the cycle each packet is freed
+    c = Case('loose_overflow_release', 119, loose=True)
     cycle = c.setup(high_water=0xFFFF, req_timeout=40000)
     c.answer(0, 'full', 16000)
     packets = [c.feed.adds(60) for _ in range(110)]
@@ -827,6 +858,28 @@ def second_gap():
     return c
 
 
+@case
+def m2_resync_floor():
+    # A leads by 700 cycles and a CTRL.RESYNC lands after A's last packet, so
+    # B's next copy is discarded and the ones after it are the first heads
+    c = Case('m2_resync_floor', 153)
+    cycle = c.setup()
+    packets = [c.feed.packet(c.rng.randrange(1, 5)) for _ in range(60)]
+    c.dual(packets, cycle, skew=700, spacing=200)
+    a_last = max(last for last, _, _, _ in c.model.arrivals['A'])
+    resync = c.quiet(a_last + 50)
+    c.write(resync, CTRL, CTRL_ENABLE | CTRL_RECOVER | 4)
+    c.send('A', resync + 100, w.heartbeat(SID, 0))
+    c.replay(resync + 100, w.heartbeat(SID, 0))
+    b_last = max(last for last, _, _, _ in c.model.arrivals['B'])
+    late = [last for last, _, _, _ in c.model.arrivals['B'] if last > resync + 4]
+    if len(late) < 2:
+        raise RuntimeError('m2_resync_floor: %d copies of B after the resync' % len(late))
+    packets = [c.feed.packet(c.rng.randrange(1, 5)) for _ in range(40)]
+    c.dual(packets, b_last + 400, skew=700, spacing=200)
+    return c
+
+
 def random_case(name, seed):
     # A draw that lands near a timer is replaced by the next one on its own
     # seed, so the set of cases stays the same from run to run.
@@ -904,6 +957,46 @@ def loose_stall_overflow():
     cycle = c.dual(packets, cycle)
     tail = [c.feed.packet(1) for _ in range(10)]
     c.dual(tail, cycle + 15000, spacing=200)
+    c.allowed = [NEXT_SEQ_LO, NEXT_SEQ_HI, STATUS]
+    return c
+
+
+@case
+def m1_pending_loss():
+    # RECOVER clear. A's heartbeat at N is a duplicate and B's copy of N + 2 is
+    # ahead, so the gap is on B alone. A's copy of N lands around ARB_WAIT, a few
+    # cycles later each round, and the loss at confirmation must wait for it.
+    arb_wait = 600
+    c = Case('m1_pending_loss', 154, loose=True)
+    cycle = c.setup(ctrl=CTRL_ENABLE, arb_wait=arb_wait)
+    cycle = c.dual([c.feed.packet() for _ in range(10)], cycle, spacing=150)
+    for offset in range(-10, 40, 2):
+        seq = c.feed.seq
+        first, _, third = [c.feed.packet(1) for _ in range(3)]
+        start = cycle + 200
+        c.send('A', start, w.heartbeat(SID, seq))
+        c.send('B', start, third)
+        c.send('A', start + arb_wait + offset, first)
+        cycle = c.dual([c.feed.packet() for _ in range(2)], start + 3 * arb_wait, spacing=150)
+    c.allowed = [NEXT_SEQ_LO, NEXT_SEQ_HI, STATUS]
+    return c
+
+
+@case
+def m3_empty_loss():
+    # RECOVER clear. B's heartbeat at N + 1 opens a gap with G = N + 1, and A's
+    # copy of N closes it around ARB_WAIT, when the loss is raised. No round may
+    # count an empty loss or skip an event sequence with nothing missing.
+    arb_wait = 600
+    c = Case('m3_empty_loss', 155, loose=True)
+    cycle = c.setup(ctrl=CTRL_ENABLE, arb_wait=arb_wait)
+    cycle = c.dual([c.feed.packet() for _ in range(10)], cycle, spacing=150)
+    for offset in range(-10, 40, 2):
+        first = c.feed.packet(1)
+        start = cycle + 200
+        c.send('B', start, w.heartbeat(SID, c.feed.seq))
+        c.send('A', start + arb_wait + offset, first)
+        cycle = c.dual([c.feed.packet() for _ in range(2)], start + 3 * arb_wait, spacing=150)
     c.allowed = [NEXT_SEQ_LO, NEXT_SEQ_HI, STATUS]
     return c
 

@@ -26,8 +26,8 @@ class Case:
     def server(self, index, mode, delay, count=0):
         self.records.append(f"S {index} {mode} {delay} {count}")
 
-    def flush(self, cycle):
-        self.records.append(f"H {cycle}")
+    def flush(self, cycle, session_write=False):
+        self.records.append(f"H {cycle} {int(session_write)}")
 
     def request(self, first, count):
         self.records.append(f"Q {first} {count}")
@@ -426,6 +426,90 @@ def case_no_retry(case, rng):
     case.expect.update(retries=0, lost_msgs=2)
 
 
+# PROTOCOL MODEL FINDINGS
+def case_m1_pending_loss(case, rng):
+    """RECOVER clear: the loss at confirmation meets A's late copy of N and waits for it."""
+    arb_wait = 200
+    settings(case, arb_wait, 3000, 2, 64, recover=0)
+    case.knob("exact", 0)
+    for _ in range(10):
+        case.send()
+    # A's copy of N lands one cycle later each round, so some round puts its take
+    # in the cycles where the loss is raised
+    rounds = range(-4, 28)
+    for offset in rounds:
+        seq = case.seq
+        start = max(case.time) + 50
+        case.arrive(LINE_A, start, seq, 0, HDR_BYTES)
+        case.arrive(LINE_B, start, seq + 2, 1, case.packet_length(1, True))
+        case.arrive(LINE_A, start + arb_wait + offset, seq, 1, case.packet_length(1, True))
+        case.seq = seq + 3
+        case.time = [start + 3 * arb_wait] * 2
+        for _ in range(2):
+            case.send()
+    case.expect.update(requests=0, gaps_lost=len(rounds), lose_takes_min=1)
+
+
+def case_m2_resync_floor(case, rng):
+    """After CTRL.RESYNC B's lagging copies are duplicates. After SESSION_HI the head sets the baseline."""
+    settings(case, 2000, 6000, 2, 64)
+    case.knob("exact", 1)
+    for _ in range(10):
+        case.send()
+
+    # CTRL.RESYNC with B lagging by 400 cycles
+    first = case.seq
+    lagging = [case.send(count=count, lose=(False, True)) for count in (2, 1, 3)]
+    flush_at = max(case.time) + 100
+    case.flush(flush_at)
+    start = flush_at + 100
+    for seq, count in zip(lagging, (2, 1, 3)):
+        if seq != first:
+            start += 40
+            case.arrive(LINE_B, start, seq, count, case.packet_length(count, True))
+    case.time = [start + 300] * 2
+    for _ in range(10):
+        case.send()
+
+    # SESSION_HI: a head below the old N starts the new sequence space
+    flush_at = max(case.time) + 100
+    case.flush(flush_at, session_write=True)
+    case.seq -= 40
+    case.time = [flush_at + 400, flush_at + 100]
+    for _ in range(10):
+        case.send(skew=-300)
+
+    # CTRL.RESYNC then SESSION_HI before any head: the floor is gone
+    flush_at = max(case.time) + 100
+    case.flush(flush_at)
+    case.flush(flush_at + 50, session_write=True)
+    case.seq -= 20
+    case.time = [flush_at + 200, flush_at + 200]
+    for _ in range(10):
+        case.send()
+    case.expect.update(requests=0, lost_msgs=0, gaps_lost=0, resync_losses=0)
+
+
+def case_m3_empty_loss(case, rng):
+    """B's heartbeat at N + 1 opens a gap that A's late copy of N closes as the loss is raised."""
+    arb_wait = 200
+    settings(case, arb_wait, 3000, 2, 64, recover=0)
+    case.knob("exact", 0)
+    for _ in range(10):
+        case.send()
+    rounds = range(-4, 28)
+    for offset in rounds:
+        seq = case.seq
+        start = max(case.time) + 50
+        case.arrive(LINE_B, start, seq + 1, 0, HDR_BYTES)
+        case.arrive(LINE_A, start + arb_wait + offset, seq, 1, case.packet_length(1, True))
+        case.seq = seq + 1
+        case.time = [start + 3 * arb_wait] * 2
+        for _ in range(2):
+            case.send()
+    case.expect.update(requests=0, lose_takes_min=1)
+
+
 # RANDOM CASES
 def case_random(case, rng, exact):
     arb_wait = rng.choice([300, 600, 1000])
@@ -496,6 +580,9 @@ CASES = {
     "no_recover": case_no_recover,
     "retries_out": case_retries_out,
     "partial": case_partial,
+    "m1_pending_loss": case_m1_pending_loss,
+    "m2_resync_floor": case_m2_resync_floor,
+    "m3_empty_loss": case_m3_empty_loss,
     "random": lambda case, rng: case_random(case, rng, True),
     "random_loose": lambda case, rng: case_random(case, rng, False),
 }

@@ -13,6 +13,7 @@ module tb_fh_arb;
 
   // DUT
   logic                         flush;
+  logic                         new_session;
   logic        [ NUM_LINES-1:0] head_valid;
   head_t       [ NUM_LINES-1:0] head;
   logic        [ NUM_LINES-1:0] head_pop;
@@ -51,6 +52,7 @@ module tb_fh_arb;
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_flush     (flush),
+      .i_new_session(new_session),
       .i_head_valid(head_valid),
       .i_head      (head),
       .o_head_pop  (head_pop),
@@ -129,7 +131,12 @@ module tb_fh_arb;
   packet_t originals[$];  // the feed's own packets, for answers that resend them
   setting_t settings[$];
   answer_t plan[int];
-  int flushes[$];
+  typedef struct {
+    int cycle;
+    bit new_session;  // a SESSION_HI write rather than CTRL.RESYNC
+  } flush_t;
+
+  flush_t flushes[$];
   range_t listed_requests[$];
   range_t listed_losses[$];
   longint expect_total[string];
@@ -143,7 +150,7 @@ module tb_fh_arb;
 
   function automatic void fail(string text);
     errors++;
-    if (errors <= 12) $display("- ERROR cycle %0d: %s", cycle, text);
+    if (errors <= 40) $display("- ERROR cycle %0d: %s", cycle, text);
   endfunction
 
   task automatic load(string path);
@@ -182,8 +189,8 @@ module tb_fh_arb;
           plan[index] = '{mode, delay, count};
         end
         "H": begin
-          if ($sscanf(line, "H %d", arrival) != 1) $fatal(1, "bad line %s", line);
-          flushes.push_back(arrival);
+          if ($sscanf(line, "H %d %d", arrival, index) != 2) $fatal(1, "bad line %s", line);
+          flushes.push_back('{arrival, index != 0});
         end
         "Q": begin
           if ($sscanf(line, "Q %d %d", first, seq) != 2) $fatal(1, "bad line %s", line);
@@ -323,6 +330,7 @@ module tb_fh_arb;
   seq_t      model_next = '0;
   bit        old_based = 1'b0;
   seq_t      old_next = '0;
+  bit        keep_floor = 1'b0;  // no SESSION_HI write since the old N was set
   range_t    resync_early       [        $];  // a baseline loss reported before its baseline pop
   range_t    resync_due         [        $];
   take_exp_t takes_due          [        $];
@@ -334,6 +342,7 @@ module tb_fh_arb;
   int        dup_seen           [NUM_LINES];
   int lost_msgs = 0, gaps_lost = 0, guard_losses = 0, resync_losses = 0;
   int retries_model = 0, recovered_model = 0;
+  int lose_takes = 0;  // takes made while a loss is requested
   int pulses_request = 0, pulses_retry = 0, pulses_recovered = 0, request_beats = 0;
   int listed_index = 0, listed_loss_index = 0;
   heads_t history               [HISTORY];
@@ -477,7 +486,9 @@ module tb_fh_arb;
     listed_loss_index++;
   endfunction
 
-  function automatic void set_baseline(seq_t baseline);
+  function automatic void set_baseline(seq_t head_seq);
+    seq_t baseline = head_seq;
+    if (old_based && keep_floor && old_next > baseline) baseline = old_next;
     model_based = 1'b1;
     model_next  = baseline;
     last_move   = cycle;
@@ -503,7 +514,8 @@ module tb_fh_arb;
       fail("loss reported at a baseline that needs none");
       resync_early.delete();
     end
-    old_based = 1'b0;
+    old_based  = 1'b0;
+    keep_floor = 1'b0;
   endfunction
 
   // Pops judged against N and the heads the arbiter saw
@@ -659,6 +671,12 @@ module tb_fh_arb;
         else begin
           timer_start  = cycle;
           retries_left = int'(req_retries);
+          // A loss that met a take waits for the next decision that takes nothing
+          if (want_losses.size() != 0) begin
+            want_losses[0].first  = model_next;
+            want_losses[0].count  = gap_limit - model_next;
+            want_losses[0].latest = cycle + SLACK + 4;
+          end
           if (recover_en && model_next >= request_end)
             want_request("next part", cycle - 2, cycle + SLACK + 4);
         end
@@ -690,15 +708,22 @@ module tb_fh_arb;
     end
   endfunction
 
-  function automatic void model_flush();
+  function automatic void model_flush(bit session_write);
     if (model_based) begin
-      old_based = 1'b1;
-      old_next  = model_next;
+      old_based  = 1'b1;
+      old_next   = model_next;
+      keep_floor = !session_write;
+    end else keep_floor = keep_floor && !session_write;
+    // A SESSION_HI write starts a new sequence space, so the ranges so far are checked and cleared
+    if (session_write) begin
+      check_tiling();
+      covered.delete();
     end
+    // A resync with no baseline skips no event sequence number
+    if (model_based) takes_due.push_back('{1'b1, LINE_A, '0, '0, '0, '0, '0});
     model_based = 1'b0;
     resync_due.delete();
     resync_early.delete();
-    takes_due.push_back('{1'b1, LINE_A, '0, '0, '0, '0, '0});
     gap = 1'b0;
     confirmed = 1'b0;
     gap_closed_at = cycle;
@@ -752,8 +777,10 @@ module tb_fh_arb;
     end
     if (!gap_confirmed) confirm_rise = -1;
 
+    // N can move just before the design confirms, which restarts its wait
     if (gap && !confirmed_seen && !gap_confirmed && model_next < gap_limit
-        && cycle - wait_start > int'(arb_wait) + 16 + SLACK) begin
+        && cycle - wait_start > int'(arb_wait) + 16 + SLACK
+        && cycle - last_move > int'(arb_wait) + 16 + SLACK) begin
       fail($sformatf("gap open since %0d not confirmed within ARB_WAIT + 16", wait_start));
       confirmed_seen = 1'b1;
     end
@@ -875,6 +902,7 @@ module tb_fh_arb;
   int   stable_since = 0;
   seq_t last_model_next = '0;
   bit   last_model_based = 1'b0;
+  bit   settle_reported = 1'b0;
 
   always @(posedge clk) begin
     heads_t now;
@@ -897,12 +925,17 @@ module tb_fh_arb;
       last_model_based = model_based;
       if (cycle - stable_since > 4 && cycle - last_flush > 4 && resync_due.size() == 0
           && resync_early.size() == 0 && (model_based || !baseline_near())) begin
-        if (based !== model_based) fail($sformatf("o_based %b, model %b", based, model_based));
-        else if (model_based && next_seq !== model_next)
-          fail($sformatf("o_next %0d, model N %0d", next_seq, model_next));
+        // One report for each stretch of mismatch
+        if (based !== model_based || model_based && next_seq !== model_next) begin
+          if (!settle_reported)
+            fail($sformatf("o_based %b o_next %0d, model %b N %0d", based, next_seq, model_based,
+                           model_next));
+          settle_reported = 1'b1;
+        end else settle_reported = 1'b0;
       end
 
       watch_decisions(now);
+      if (lose && (head_take & head_pop) != '0) lose_takes++;
       model_pops(now);
       moved_now = model_next != next_before || lost;
 
@@ -925,7 +958,7 @@ module tb_fh_arb;
 
       model_gap(now, next_before, moved_now);
       watch_recovery();
-      if (flush) model_flush();
+      if (flush) model_flush(new_session);
 
       // Line models: pops, flush, arrivals
       for (int line = 0; line < NUM_LINES; line++) begin
@@ -950,8 +983,12 @@ module tb_fh_arb;
       next_setting++;
     end
     flush <= 1'b0;
-    while (next_flush < flushes.size() && flushes[next_flush] <= cycle + 1) begin
-      if (flushes[next_flush] == cycle + 1) flush <= 1'b1;
+    new_session <= 1'b0;
+    while (next_flush < flushes.size() && flushes[next_flush].cycle <= cycle + 1) begin
+      if (flushes[next_flush].cycle == cycle + 1) begin
+        flush <= 1'b1;
+        new_session <= flushes[next_flush].new_session;
+      end
       next_flush++;
     end
     for (int line = 0; line < NUM_LINES; line++) begin
@@ -982,6 +1019,7 @@ module tb_fh_arb;
     end
     foreach (history[i]) history[i] = '{default: '0};
     flush = 1'b0;
+    new_session = 1'b0;
     head_valid = '0;
     head = '0;
     held_words = '0;
@@ -1001,13 +1039,28 @@ module tb_fh_arb;
     $finish;
   end
 
+  // Delivered and lost ranges tile the sequence space once
+  function automatic void check_tiling();
+    seq_t boundary;
+    covered.sort() with (item.first);
+    foreach (covered[i])
+    if (i > 0 && covered[i].first < covered[i-1].first + covered[i-1].count)
+      fail($sformatf("sequence %0d delivered or lost twice", covered[i].first));
+    boundary = covered.size() != 0 ? covered[0].first : '0;
+    foreach (covered[i]) begin
+      if (covered[i].first != boundary)
+        fail($sformatf("sequences [%0d, %0d) neither delivered nor lost", boundary, covered[i].first
+             ));
+      boundary = covered[i].first + covered[i].count;
+    end
+  endfunction
+
   function automatic void check_total(string name, int seen);
     if (expect_total.exists(name) && expect_total[name] != longint'(seen))
       fail($sformatf("%s %0d, expected %0d", name, seen, expect_total[name]));
   endfunction
 
   function automatic void report();
-    seq_t boundary;
     for (int line = 0; line < NUM_LINES; line++) begin
       if (stored[line].size() != 0 || next_arrival[line] != feed[line].size())
         fail($sformatf("line %0d still holds %0d descriptors", line, stored[line].size()));
@@ -1037,22 +1090,16 @@ module tb_fh_arb;
     check_total("requests", request_beats);
     check_total("guard", guard_losses);
     check_total("resync_losses", resync_losses);
+    check_total("gaps_lost", gaps_lost);
+    if (expect_total.exists("lose_takes_min") && lose_takes < int'(expect_total["lose_takes_min"]))
+      fail($sformatf("%0d takes met a loss request, expected at least %0d", lose_takes,
+                     expect_total["lose_takes_min"]));
 
-    // Delivered and lost ranges tile the sequence space once
-    covered.sort() with (item.first);
-    foreach (covered[i])
-    if (i > 0 && covered[i].first < covered[i-1].first + covered[i-1].count)
-      fail($sformatf("sequence %0d delivered or lost twice", covered[i].first));
-    boundary = covered.size() != 0 ? covered[0].first : '0;
-    foreach (covered[i]) begin
-      if (covered[i].first != boundary)
-        fail($sformatf("sequences [%0d, %0d) neither delivered nor lost", boundary, covered[i].first
-             ));
-      boundary = covered[i].first + covered[i].count;
-    end
-    $display("RESULT %s errors %0d cycles %0d requests %0d retries %0d lost %0d dup %0d/%0d/%0d",
-             errors == 0 ? "pass" : "fail", errors, cycle, request_beats, pulses_retry, lost_msgs,
-             dup_model[0], dup_model[1], dup_model[2]);
+    check_tiling();
+    $display(
+        "RESULT %s errors %0d cycles %0d requests %0d retries %0d lost %0d gaps %0d met %0d dup %0d/%0d/%0d",
+        errors == 0 ? "pass" : "fail", errors, cycle, request_beats, pulses_retry, lost_msgs, gaps_lost,
+        lose_takes, dup_model[0], dup_model[1], dup_model[2]);
   endfunction
 
 endmodule

@@ -172,9 +172,9 @@ class Case:
         self.out.write(f"Z {value} {len(self.model.events)}\n")
         self.stall_mark = (len(self.model.events) + depth, value)
 
-    def measure_begin(self):
+    def measure_begin(self, name):
         self.mark = len(self.model.events)
-        self.out.write(f"M {self.mark}\n")
+        self.out.write(f"M {self.mark} {name}\n")
 
     def measure_end(self):
         self.out.write(f"N {len(self.model.events)}\n")
@@ -281,13 +281,42 @@ def case_feed_stall(case, rng):
 def case_rate(case, rng):
     case.knob("ready", 100)
     case.random_packet(BOOK_ONLY, max_msgs=4)
-    case.measure_begin()
+    case.measure_begin("decode_rate")
     for _ in range(80):
         count = rng.choice([1, 2, 3, 4, 5, rng.randint(1, (MAX_PKT_BYTES - HDR_BYTES) // 8)])
         bodies = [book_body(rng, CLEAR, 0) for _ in range(count)]
         case.packet(packet(rng, case.next_seq, bodies), 0)
         case.next_seq += count
     case.measure_end()
+
+
+def rate_burst(case, rng, name, kinds, packets=80):
+    # Packets of one or two add messages take more chunks than messages, so the
+    # reader and not the decoder would set the rate. Three or more always fit.
+    case.knob("ready", 100)
+    case.random_packet(BOOK_ONLY, max_msgs=4)
+    case.measure_begin(name)
+    for _ in range(packets):
+        bodies = []
+        size = HDR_BYTES
+        limit = rng.choice([3, 4, 5, 6, 8, rng.randint(3, 60)])
+        while len(bodies) < limit:
+            body = book_body(rng, rng.choice(kinds), 0)
+            if size + 2 + len(body) > MAX_PKT_BYTES:
+                break
+            bodies.append(body)
+            size += 2 + len(body)
+        case.packet(packet(rng, case.next_seq, bodies), 0)
+        case.next_seq += len(bodies)
+    case.measure_end()
+
+
+def case_rate_add(case, rng):
+    rate_burst(case, rng, "decode_rate_add", [ADD])
+
+
+def case_rate_mix(case, rng):
+    rate_burst(case, rng, "decode_rate_mix", list(BOOK_BODY))
 
 
 def main():
@@ -318,6 +347,10 @@ def main():
         case_feed_stall(case, rng)
     elif name == "rate":
         case_rate(case, rng)
+    elif name == "rate_add":
+        case_rate_add(case, rng)
+    elif name == "rate_mix":
+        case_rate_mix(case, rng)
     else:
         raise SystemExit(f"unknown case {name}")
     case.close()

@@ -60,6 +60,7 @@ module tb_fh_decode;
 
   step_t steps[$];
   event_t expected[$];
+  string measure_name = "decode_rate";
   int ready_pct = 100, gap_pct = 0;
   int exp_events = -1, exp_skipped, exp_unknown;
   seq_t exp_seq;
@@ -121,9 +122,13 @@ module tb_fh_decode;
           step.value = seq_t'(first);
           steps.push_back(step);
         end
-        "M", "N": begin
-          if ($sscanf(line.substr(2, line.len() - 1), "%d", step.events) != 1)
-            $fatal(1, "bad line %s", line);
+        "M": begin
+          if ($sscanf(line, "M %d %s", step.events, name) != 2) $fatal(1, "bad line %s", line);
+          measure_name = name;
+          steps.push_back(step);
+        end
+        "N": begin
+          if ($sscanf(line, "N %d", step.events) != 1) $fatal(1, "bad line %s", line);
           steps.push_back(step);
         end
         "V": begin
@@ -340,7 +345,7 @@ module tb_fh_decode;
     repeat (64) @(posedge clk);
     if (received != expected.size())
       fail($sformatf("%0d events out of %0d", received, expected.size()));
-    if (credits != CHUNK_CREDITS) fail($sformatf("%0d credits back out of 4", credits));
+    if (credits != CHUNK_CREDITS) fail($sformatf("%0d credits back out of %0d", credits, CHUNK_CREDITS));
     if (pulses_event != exp_events)
       fail($sformatf("%0d event pulses, expected %0d", pulses_event, exp_events));
     if (pulses_skipped != exp_skipped)
@@ -353,8 +358,8 @@ module tb_fh_decode;
       if (measure_first < 0 || measure_last < measure_first) fail("rate window not seen");
       else begin
         rate = real'(measure_to - measure_from) / real'(measure_last - measure_first + 1);
-        $display("measure decode_rate %0.4f", rate);
-        if (rate < 1.0) fail($sformatf("decode rate %0.4f below one message a cycle", rate));
+        $display("measure %s %0.4f", measure_name, rate);
+        if (rate < 1.0) fail($sformatf("%s %0.4f below one message a cycle", measure_name, rate));
       end
     end
     $display("RESULT %s errors %0d events %0d cycles %0d", errors == 0 ? "pass" : "fail", errors,
