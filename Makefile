@@ -20,7 +20,7 @@ all: lint elab test
 # an earlier step failed.
 ci:
 	status=0; \
-	$(MAKE) -k coverage mutants unit-order_table formal unit lint elab || status=1; \
+	$(MAKE) -k coverage mutants unit-order_table formal unit lint elab fh-test fh-sys || status=1; \
 	$(MAKE) --no-print-directory cov-test || status=1; \
 	exit $$status
 
@@ -89,7 +89,7 @@ elab-fh:
 # TESTS
 UNITS := ingress_cfg order_table ladder best sched delta ot_addq fh_decode fh_arb
 
-test: unit tb-test
+test: unit tb-test fh-test fh-sys
 
 unit: $(addprefix unit-,$(UNITS))
 

@@ -413,7 +413,8 @@ interface note and became a directed test.
      - high
      - A loss that meets a take waits, and is made at the next decision that
        takes nothing while N is below G.
-     - make model (qlb_fh_protocol), COVERED_M1
+     - make model (qlb_fh_protocol), make unit-fh_arb (m1_pending_loss), make fh-test
+       (m1_pending_loss)
    * - After a resync the lagging copy on B arrives first, its sequence below
        the old N sets the baseline, and messages already delivered are
        delivered again.
@@ -421,14 +422,16 @@ interface note and became a directed test.
      - After ``CTRL.RESYNC`` the baseline is never below the old N, and a head
        ending at or below it is a duplicate. A SESSION_HI write starts a new
        sequence space.
-     - make model (qlb_fh_protocol), COVERED_M2
+     - make model (qlb_fh_protocol), make unit-fh_arb (m2_resync_floor), make fh-test
+       (m2_resync_floor)
    * - A loss raised in the decision that takes the head closing the gap is
        applied at the next decision with G equal to N, so an empty range is
        counted and the event sequence skips with nothing missing.
      - medium
      - The decision applies a loss only while N is below G, which the compare
        cycle flops beside the head flags.
-     - make model (qlb_fh_arb_pipe), COVERED_M3
+     - make model (qlb_fh_arb_pipe), make unit-fh_arb (m3_empty_loss), make fh-test
+       (m3_empty_loss)
 
 Runs behind the tables
 ----------------------

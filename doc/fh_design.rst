@@ -82,7 +82,9 @@ i_head_valid   in     per line
 i_head         in     per line
 o_head_pop     out    per line, combinational from the decision flops
 o_head_take    out    per line, with o_head_pop
-o_take_valid   out    an entry for the reader queue: a packet or a skip
+o_take_valid   out    an entry for the reader queue: a packet or a skip,
+                      combinational from the decision flops and high only
+                      with i_take_ready
 o_take         out    the entry
 i_take_ready   in     the reader queue can take an entry this cycle
 o_dup          out    per line, a duplicate was popped
