@@ -82,7 +82,9 @@ until it moves.
 
 Every beat before the last carries 8 bytes, whatever its ``TKEEP``. At
 ``TLAST``, ``TKEEP`` must be a run of ones from lane 0 (0x01, 0x03, up to
-0xFF), and gives the bytes of that beat. ``TUSER`` set at ``TLAST`` marks a
+0xFF), and gives the bytes of that beat. The packet's length counts the last
+beat's bytes up to its highest lane that is set, also when ``TKEEP`` is not
+such a run, so a ``TKEEP`` of 0 adds no byte. ``TUSER`` set at ``TLAST`` marks a
 frame that the network stack found bad. ``TUSER`` and ``TKEEP`` of other beats
 are ignored.
 

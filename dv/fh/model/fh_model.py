@@ -82,10 +82,12 @@ def last_keep(length):
 # (None, None) for a good packet. Beats count from 1.
 
 def check_packet(payload, user, session, keep=None):
-    length = len(payload)
-    beats = words(length)
+    beats = words(len(payload))
     if keep is None:
-        keep = last_keep(length)
+        keep = last_keep(len(payload))
+    # The last beat's bytes count up to its highest TKEEP lane that is set
+    length = 8 * (beats - 1) + keep.bit_length()
+    payload = payload[:length]
     found = []
     if user:
         found.append((beats, FRAME))

@@ -154,10 +154,11 @@ class Case:
         self.replay(cycle, w.heartbeat(session, 0))
         return cycle + 200
 
-    def send(self, line, cycle, payload, user=0):
+    def send(self, line, cycle, payload, user=0, keep=None):
         first = max(cycle, self.free[line])
-        last = self.model.packet(line, first, payload, user)
-        self.stim.append('%s %d %d %s' % (line, first, user, payload.hex()))
+        last = self.model.packet(line, first, payload, user, keep)
+        record = '%s %d %d %s' % (line, first, user, payload.hex())
+        self.stim.append(record if keep is None else record + ' %02x' % keep)
         self.free[line] = last + 1
         self.last = max(self.last, last)
         return last
@@ -557,6 +558,25 @@ def drop_case(name, seed, fault, spacing=250, replay_fault=None):
     for index in range(4):
         payload, user = (replay_fault or fault)(packets[index * 7], index)
         c.replay(end + 300 * index, payload, user)
+    return c
+
+
+@case
+def drop_keep():
+    # TKEEP faults at TLAST, never past the payload's own last byte, with the
+    # other line covering each
+    c = Case('drop_keep', 157)
+    cycle = c.setup()
+    faults = {'A': set(range(5, 120, 11)), 'B': set(range(9, 120, 13)) - set(range(5, 120, 11))}
+    keeps = [0x05, 0x00, 0x01, 0x09, 0x03, 0x0B]
+    for index in range(120):
+        payload = c.feed.packet()
+        natural = len(payload) % 8 or 8
+        choices = [keep for keep in keeps if keep.bit_length() <= natural and keep != (1 << natural) - 1]
+        for line in 'AB':
+            keep = choices[index % len(choices)] if index in faults[line] else None
+            c.send(line, cycle, payload, 0, keep)
+        cycle += 250
     return c
 
 

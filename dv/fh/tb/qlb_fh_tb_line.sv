@@ -47,6 +47,7 @@ module qlb_fh_tb_line #(
     o_tlast = beat == beats - 1;
     if (o_tlast) begin
       o_tkeep = bytes_left >= 8 ? 8'hff : 8'((1 << bytes_left) - 1);
+      if (item.has_keep) o_tkeep = item.keep;
       o_tuser = item.user;
     end else begin
       o_tkeep = 8'(random.next());

@@ -71,6 +71,8 @@ package qlb_fh_tb_pkg;
   class packet;
     longint       first_cycle;
     bit           user;
+    bit           has_keep;  // TKEEP of the last beat given by the case
+    logic   [7:0] keep;
     logic   [7:0] data                                 [$];
     int           line;  // record line in the stimulus
   endclass
@@ -265,8 +267,14 @@ package qlb_fh_tb_pkg;
 
       "A", "B", "P": begin
         item = new();
-        ok = words.size() == 4 && decimal(words[1], number[0]) && decimal(words[2], number[1]);
+        ok = (words.size() == 4 || (words.size() == 5 && words[0] != "P"));
+        ok = ok && decimal(words[1], number[0]) && decimal(words[2], number[1]);
         ok = ok && number[1] <= 1 && bytes(words[3], item.data);
+        if (ok && words.size() == 5) begin
+          ok = hex(words[4], 8, wide);
+          item.has_keep = 1'b1;
+          item.keep = wide[7:0];
+        end
         item.first_cycle = longint'(number[0]);
         item.user = number[1][0];
         item.line = line;
