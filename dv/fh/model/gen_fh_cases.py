@@ -380,6 +380,27 @@ def fh3_lead_loss():
 
 
 @case
+def line_repeats():
+    # Each line sends some packets a second time, at once or a few packets
+    # later, with B 500 cycles behind, so every repeat is a duplicate
+    c = Case('line_repeats', 158)
+    cycle = c.setup()
+    packets = [c.feed.packet() for _ in range(300)]
+    sent = {'A': [], 'B': []}
+    for index, payload in enumerate(packets):
+        for line in 'AB':
+            sent[line].append(payload)
+            if c.rng.random() < 0.08:
+                sent[line].append(payload)
+            if index >= 5 and c.rng.random() < 0.05:
+                sent[line].append(packets[index - c.rng.randrange(1, 5)])
+    for line, skew in (('A', 0), ('B', 500)):
+        for number, payload in enumerate(sent[line]):
+            c.send(line, cycle + skew + number * 120, payload)
+    return c
+
+
+@case
 def loss_a_only():
     c = Case('loss_a_only', 106)
     cycle = c.setup()

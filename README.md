@@ -35,7 +35,7 @@ and Known issues gives their figures:
   entering levels are exact;
 - random order IDs fill the table before 65,536 orders, at 44,868;
 - the block is timed at 450 MHz in ASAP7 before placement as a whole, with
-  265.9 ps of slack, but after routing for two units only, because the other
+  265.9 ps of slack, but after routing for three units only, because the other
   units have no closed layout;
 - the level proof is bounded at 13 steps and does not reach a slide's folds,
   which the same checker follows in every simulation instead.
@@ -46,6 +46,7 @@ and Known issues gives their figures:
 | Interface | `doc/interface.rst` and the C header `sw/include/qlb_regs.h`, which `make lint-regs` checks against each other and against qlb_cfg |
 | Verification | the reference model, 76 top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
 | Implementation | the ASAP7 synthesis and timing flow and the layout config of the reduced build |
+| Feed handler | `qlb_fh_top`, a block of its own with A/B line arbitration and gap recovery, whose event output drives the event input (see Feed handler) |
 
 Every figure under Measured results was measured on this tree.
 
@@ -91,27 +92,29 @@ The ports, formats, arithmetic and registers are specified in
 
 | Folder | Content |
 | --- | --- |
-| rtl/ | RTL, with the file list `rtl/qlb.f` |
+| rtl/ | RTL, with the file lists `rtl/qlb.f` and `rtl/qlb_fh.f` (the feed handler, in `rtl/fh/`) |
 | dv/model/ | transaction-level Python reference model and case generator |
 | dv/tests/cases/ | stimulus and expected files, written by the model at build time (`make cases`) and not kept in git |
 | dv/tb/ | directed top-level testbench |
 | dv/unit/ | unit testbenches of the hardest units |
 | dv/cov/ | coverage report and its exclusion and known-miss lists |
 | dv/mutants/ | table of deliberate test bugs and its runner |
+| dv/fh/ | the feed handler's model and case generator, top-level testbench, unit testbenches and system case |
 | dv/xcheck/ | four-state reset check and the reduced-size and netlist targets |
 | dv/asap7/ | simulation model of the register-file macro and the RAM mapping test |
-| formal/ | SymbiYosys proofs at the small size |
+| formal/ | SymbiYosys proofs at the small size, and in `formal/murphi/` the feed handler's protocol models |
 | syn/ | ASAP7 synthesis, timing and elaboration scripts, and the layout config in `syn/pnr/` |
-| doc/ | interface, design review and testbench notes |
-| sw/include/ | register header |
+| doc/ | interface, design review and testbench notes, and the feed handler's interface and design notes |
+| sw/include/ | register headers of both blocks |
 | scripts/ | generators of the two constant tables and the register-map check |
 
 ## Running
 
 The test command is `make ci`. `.ci/run` installs the Python packages, checks
 that the tools are on the path and then calls it. It runs `make lint`,
-`make elab`, the unit testbenches, `make coverage`, `make formal` and
-`make mutants` side by side, and then `make cov-test`, whose
+`make elab`, the unit testbenches, `make coverage`, `make formal`,
+`make mutants` and the feed handler's `make fh-test` and `make fh-sys` side by
+side, and then `make cov-test`, whose
 `N passed, M failed` line ends the output. The coverage build is the top-level
 testbench with the same flags, Verilator's line and branch counters and the
 test plan's cover points (`dv/tb/qlb_tb_cover.sv`) added, so every check and
@@ -177,7 +180,7 @@ reference model.
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros, and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). The other six units have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). qlb_cfg closes: 12,190 of 12,190 nets routed, 0 violations, setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps at WC and BC (12,052 cells, utilization 41.3%, 1 h 17 min, 5.1 GB). The other five units have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress, make pnr-qlb_cfg |
 | CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 53 min 36 s on the 8-core machine beside a layout and other runs (load average 12 to 16), 76 passed, 0 failed, and every other target passed | .ci/run |
 
 ## Formal proofs
@@ -208,6 +211,85 @@ results are those of `make formal` in the CI run on the final tree.
 sched_bound and delta_port together give the bound of 22 + K(n + 1) cycles
 from a refresh start to the delta port that the interface note states.
 
+## Feed handler
+
+The feed handler (`qlb_fh_top`) is a block of its own, with its own file list
+(`rtl/qlb_fh.f`), package, interface note (`doc/fh_interface.rst`), register
+header (`sw/include/qlb_fh_regs.h`) and tests. It takes one exchange feed on
+two redundant multicast lines, keeps the first copy of every message, fetches
+what both lines lost from a retransmission server and gives up on a gap only
+after a stated time, counting what was lost. Its event output is `qlb_top`'s
+event input, beat for beat. It reuses the project's FIFO and RAM wrapper and
+nothing else of `qlb_top`.
+
+```
+ line A ──► qlb_fh_line ─┐ heads        ┌────────────┐ takes  ┌─────────────┐ chunks ┌──────────────┐
+ line B ──► qlb_fh_line ─┼─────────────►│ qlb_fh_arb ├───────►│qlb_fh_reader├───────►│ qlb_fh_decode├──► event AXIS
+ replay ──► qlb_fh_line ─┘ ◄── reads ───┴─────┬──────┘        └─────────────┘        └──────────────┘
+                                              │ N, gap, loss
+ AXI4-Lite ──► qlb_fh_cfg ◄── counters ── qlb_fh_recover ──► request AXIS
+```
+
+- Lines A and B at one 64-bit beat every cycle with no TREADY, and a replay
+  line R with TREADY, each into a ring of four interleaved RAM banks (8,192
+  words on A and B, 2,048 on R) with a descriptor FIFO for a buffer full of
+  the smallest book packets.
+- Framing checks as each packet arrives: header length, session, the message
+  walk against the count and the packet end, the 1,472-byte limit, TKEEP and
+  the frame flag, with a counter per reason and line. Buffer space is released
+  in packet order.
+- A decision on all three line heads every 2 cycles: duplicates are popped
+  unread, one packet is taken from its first undelivered message, A before B
+  before R, and the next sequence N moves to its end.
+- Gap recovery: confirmation at once on both lines or after ARB_WAIT on one,
+  requests of up to REQ_MAX messages in chunks with no wait, a progress timer
+  with retries, and a loss declared on retries used up, on recovery disabled
+  or by the hold guard on the words and descriptors held behind the gap.
+- A decoder that walks one message a cycle from a 32-byte window fed four
+  words a cycle, skips non-book and unknown messages with counters, and numbers
+  events with the block's own sequence, which skips one number at each loss and
+  resync so that `qlb_top` counts exactly one gap there.
+- AXI4-Lite registers with 64-bit pairs, saturating counters per line and per
+  block, the last lost range and an interrupt.
+
+The arbitration and recovery rules were model-checked in Murphi before their
+RTL was written (`make model`, described in `formal/murphi/README.rst`). Its
+three counterexamples changed the interface note and are directed tests. A
+reset of the feed handler alone restarts its event sequence, so it must be
+followed by `qlb_top`'s resync of the feed (the interface note, Resync and
+reset).
+
+| Target | What it runs |
+| --- | --- |
+| make lint | also Verilator -Wall on the full and reduced feed handler and slang on it (`lint-fh-*`), and the feed handler's note, header and qlb_fh_cfg in `lint-regs` |
+| make elab | also the feed handler through Yosys with the same latch, loop and driver checks (`elab-fh`) |
+| make fh-test | the feed handler's top-level cases of `dv/tests/cases/fh`, written by the model's generator (`make fh-cases`), one case with `make fh-case CASE=<name>` |
+| make unit-fh_arb, make unit-fh_decode | the unit testbenches of the arbiter with recovery and of the decoder, each against its own model (part of `make unit`) |
+| make fh-sys | the feed handler into `qlb_top`, both at the reduced size, against both models |
+| make model | the two Murphi models of arbitration and recovery (outside CI, Debian package rumur) |
+| make synth SYN_TOP=qlb_fh_top | ASAP7 synthesis and pre-placement timing of the feed handler at full size, or of one of its units (outside CI) |
+
+Every figure below was measured on this tree by the target in its last
+column.
+
+| Figure | Target | Measured | Measured by |
+| --- | --- | --- | --- |
+| top-level cases | every case passes | 63 passed, 0 failed, none on the known-issues list | make fh-test |
+| both lines at one beat every cycle, output ready | no backpressure, no drop | 0 drops on A and B (dual_rate_skew0, dual_rate_skew_a_lags, dual_rate_skew_b_lags) | make fh-test |
+| identical lines at full rate with skews of 0, 700 and 3,000 cycles | every message once, in order, no request | exact against the model, no request | make fh-test (dual_rate_*) |
+| last beat of an in-order packet on an idle block to the first event's TVALID | at most 16 cycles | 14 cycles | make fh-test (latency_idle) |
+| events a cycle at the output during a backlog | one a cycle | 1.0 | make fh-test (event_rate) |
+| messages a cycle through the decoder on clear-book, add and mixed book messages | one a cycle | 1.0, 1.0 and 1.0 | make unit-fh_decode |
+| a backlog of 3,000 cycles at full line rate held behind a gap | drains while both lines keep arriving | drained exactly, no drop | make fh-test (drain_behind_gap, fh3_lead_loss) |
+| request after confirmation | within 4 cycles | 3 cycles | make fh-test (answer_late) |
+| confirmation after opening, one line, ARB_WAIT 2,000 | within ARB_WAIT + 16 | 2,000 cycles | make fh-test (gap_one_line) |
+| longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,001 cycles | make fh-test (answer_none) |
+| unit testbenches | every case passes | 33 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder) | make unit-fh_arb, make unit-fh_decode |
+| feed handler into `qlb_top` with single-line losses and one lost gap | both models match, one GAP and the stale flag in `qlb_top` | 2 cases on 2 seeds passed, GAP 1 and STALE 0x3 | make fh-sys |
+| protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
+| worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 809.9 ps (arbiter), 915.1 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers) | make synth SYN_TOP=qlb_fh_<unit> |
+| feed handler at full size | at least 222 ps at 450 MHz | 730.8 ps (line R, from `i_r_tdata` to its TREADY), 110,108 cells and 216 register-file tiles, every unit at 730.8 ps or more | make synth SYN_TOP=qlb_fh_top |
+
 ## Known issues
 
 No known issue corrupts data or hangs the block. The first column of each row
@@ -228,8 +310,18 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for two units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` was stopped in global route on an earlier tree, and the order table, best, scheduler and delta units have not been laid out. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for three units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` closes on the release RTL (make pnr-qlb_cfg, 1 h 17 min, 5.1 GB). The order table, best, scheduler and delta units have no finished layout. See `syn/README.rst`. |
 | RAM wire share is known only up to global route | no | From the second ladder layout, after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
+
+### Feed handler
+
+| Issue | Misses a requirement | Figure and reason |
+| --- | --- | --- |
+| No layout of the feed handler | yes, the plan's 450 MHz after routing at the reduced size | The feed handler is timed before placement only (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). `make pnr` does not lay it out yet. |
+| No coverage, proof or mutant run of the feed handler | no, these come with the block's closure | `make coverage`, `make formal` and `make mutants` cover `qlb_top` only. The feed handler is checked by its top-level cases, two unit testbenches, the system case and the protocol models. |
+| A packet ahead on R holds the answers behind it | no, the interface note states it | A head on R whose sequence is above N is held, so a packet sent unasked far ahead on R keeps the answers queued behind it from being taken. By the rules of the interface note, a gap below it then closes only through late copies on A or B or as a loss after the retries, and N passing the held head makes it a duplicate. |
+| A session change can count a lost range | no, the plan asks for it | After a SESSION_HI write, a new baseline above the old N counts [old N, baseline) as lost, although the new session's sequences do not continue the old ones. |
+| The pipeline model has little time margin | no | `make model` ran the pipeline model in 186 s of its 300 s limit at a load average of 7 to 10, and an earlier run under `nice` at a load average of 15 stopped the message model at the limit (see `formal/murphi/README.rst`). |
 
 ### Verification
 
