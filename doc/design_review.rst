@@ -453,6 +453,12 @@ tree, and each passed:
 * ``make synth``, whose PORTS section found no event input bit that reaches an
   output or another unit before a flop.
 
+The feed handler rows were run on the tree that added the feed handler:
+``make fh-test`` on its 63 top-level cases with 63 passed and 0 failed,
+``make unit-fh_arb`` with 33 passed and ``make unit-fh_decode`` with 12
+passed, ``make fh-sys`` with 4 passed, and ``make model`` with both models
+passing.
+
 The Yosys flop counts of qlb_sched and qlb_delta in the strike-state row were
 measured by hand on an earlier tree and not repeated. Every row now names a
 directed test. The old design of the slide row was never built, so
