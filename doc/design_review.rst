@@ -454,7 +454,7 @@ tree, and each passed:
   output or another unit before a flop.
 
 The feed handler rows were run on the tree that added the feed handler:
-``make fh-test`` on its 63 top-level cases with 63 passed and 0 failed,
+``make fh-test`` on its 64 top-level cases with 64 passed and 0 failed,
 ``make unit-fh_arb`` with 33 passed and ``make unit-fh_decode`` with 12
 passed, ``make fh-sys`` with 4 passed, and ``make model`` with both models
 passing.

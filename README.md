@@ -274,7 +274,7 @@ column.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| top-level cases | every case passes | 63 passed, 0 failed, none on the known-issues list | make fh-test |
+| top-level cases | every case passes | 64 passed, 0 failed, none on the known-issues list | make fh-test |
 | both lines at one beat every cycle, output ready | no backpressure, no drop | 0 drops on A and B (dual_rate_skew0, dual_rate_skew_a_lags, dual_rate_skew_b_lags) | make fh-test |
 | identical lines at full rate with skews of 0, 700 and 3,000 cycles | every message once, in order, no request | exact against the model, no request | make fh-test (dual_rate_*) |
 | last beat of an in-order packet on an idle block to the first event's TVALID | at most 16 cycles | 14 cycles | make fh-test (latency_idle) |
