@@ -20,6 +20,13 @@ export PLACE_DENSITY = 0.60
 # detailed placement cannot legalize the cells there.
 export MACRO_PLACE_HALO = 4 2
 
+# HOLD MARGIN
+# The register-file tiles have a 50 ps hold time on every pin, and a flop
+# placed next to a tile met hold after clock tree repair but lost a few ps to
+# the routed clock skew (qlb_best, write address at BC). Hold is therefore
+# repaired with 20 ps to spare.
+export HOLD_SLACK_MARGIN = 20
+
 # SIGNOFF FIGURES
 # The flow's own reports merge the corners, so a hook after its final report
 # writes timing per corner, cell and net counts into 6_signoff.rpt.
