@@ -104,8 +104,8 @@ Bytes    Field  Meaning
 
 A packet with count 0 is a heartbeat, exactly 18 bytes long, and its sequence
 is the next one the sender will use. Sequences do not wrap, so the end of a
-packet (its sequence plus its count) must not pass 2^64 - 1. The message with index i in a packet has
-sequence ``packet sequence + i``.
+packet (its sequence plus its count) must not pass 2^64 - 1. The message with
+index i in a packet has sequence ``packet sequence + i``.
 
 A message is a 2-byte length of its body followed by the body. The body starts
 with a type byte and is at least 6 bytes long, so every message takes at least
@@ -200,8 +200,9 @@ plus its count. At every decision, which is made at least once every 2 cycles:
 
 Duplicates of all three lines are popped at every decision, also in the one
 that makes a take. An in-order heartbeat has its end equal to N, so it is
-popped and counted as a duplicate too. A taken packet waits in a reader queue of 4 packets, and while the queue is
-full a head that can be taken waits too. That is not a gap.
+popped and counted as a duplicate too. A taken packet waits in a reader queue
+of 4 packets, and while the queue is full a head that can be taken waits too.
+That is not a gap.
 
 After reset and after a resync there is no baseline. The first head on A or B
 (A first when both are there) sets N to its sequence and is then judged as
@@ -221,35 +222,36 @@ fill, and no message is lost between them.
 Gap recovery
 ------------
 
-A gap opens when a decision takes nothing and line A or B holds a head that
-is ahead. Its end G is the lowest sequence among the heads ahead on A and B,
-taken afresh at every decision. Heads on R do not set G. The gap is confirmed at
-once when both A and B hold heads that are ahead, and otherwise after
-ARB_WAIT cycles counted from the decision that opened it, which allows for
-skew between the lines. The wait restarts whenever N moves. A gap closes when N reaches G, whatever line delivered the
-messages, and a confirmed gap that closes so is counted as RECOVERED.
+A gap opens when a decision finds no head that can be taken and line A or B
+holds a head that is ahead. Its end G is the lowest sequence among the heads ahead on A and B, taken
+afresh at every decision. Heads on R do not set G. The gap is confirmed at once
+when both A and B hold heads that are ahead, and otherwise after ARB_WAIT
+cycles counted from the decision that opened it, which allows for skew between
+the lines. The wait restarts whenever N moves. A gap closes when N reaches G,
+whatever line delivered the messages, and a confirmed gap that closes so is
+counted as RECOVERED.
 
 With ``CTRL.RECOVER`` set, the confirmation sends a request for the messages
-[N, N + min(G - N, REQ_MAX)), within 4 cycles. As soon as N reaches the end
-of the last request and the gap is still open, the next request is sent in the
-same way within 4 cycles, so a gap longer than REQ_MAX is fetched in chunks with no wait
-between them. A progress timer starts at the confirmation and restarts
-whenever N moves, and the budget of REQ_RETRIES retries is restored whenever
-N moves. When REQ_TIMEOUT cycles pass without N moving,
-one retry is used, [N, N + min(G - N, REQ_MAX)) is requested again, and the
-timer starts over. A
-request waits while ``i_req_tready`` is low. REQUESTS counts every request and
-RETRIES the ones sent by a timeout.
+[N, N + min(G - N, REQ_MAX)), within 4 cycles. As soon as N reaches the end of
+the last request and the gap is still open, the next request is sent in the
+same way within 4 cycles, so a gap longer than REQ_MAX is fetched in chunks
+with no wait between them. A progress timer starts at the confirmation and
+restarts whenever N moves, and the budget of REQ_RETRIES retries is restored
+whenever N moves. When REQ_TIMEOUT cycles pass without N moving, one retry is
+used, [N, N + min(G - N, REQ_MAX)) is requested again, and the timer starts
+over. A request waits while ``i_req_tready`` is low. REQUESTS counts every
+request and RETRIES the ones sent by a timeout.
 
 A gap is declared lost:
 
 - at a timeout when no retry is left;
 - at its confirmation when ``CTRL.RECOVER`` is clear;
-- at once while it is open (confirmed or not) when the words held behind it on
-  line A or B exceed HIGH_WATER, or the descriptors held exceed three quarters
-  of the line's descriptor FIFO (1,536 on A and B). What a line holds runs from the first word of its
-  head to its write pointer, the words of a packet being written included.
-  Taken packets waiting for the reader are not held.
+- at once while it is open (confirmed or not) when the words held behind it
+  on line A or B exceed HIGH_WATER, or the descriptors held exceed three
+  quarters of the line's descriptor FIFO (1,536 on A and B). What a line
+  holds runs from the first word of its head to its write pointer, the words
+  of a packet being written included. Taken packets waiting for the reader
+  are not held.
 
 A lost gap sets N to G. GAPS_LOST counts it, MSGS_LOST adds G - N, LOST_FIRST
 and LOST_COUNT record its first sequence and count, and IRQ_STATUS.LOST is
@@ -292,10 +294,11 @@ The event sequence is the block's own. It increases by exactly one from one
 event to the next, and skips one extra number at each lost gap and at each
 resync made with a baseline, placed after every event of the packets taken
 before the loss or the resync. ``qlb_top``'s ingress therefore sees a
-contiguous feed and one sequence gap for each loss, at the point of the loss. From reset until the first packet
-or skip reaches the decoder the event sequence follows EVENT_BASE, and later
-writes of EVENT_BASE have no effect until the next reset. EVENT_SEQ reads the
-sequence that the next event will carry.
+contiguous feed and one sequence gap for each loss, at the point of the loss.
+From reset until the first packet or skip reaches the decoder the event
+sequence follows EVENT_BASE, and later writes of EVENT_BASE have no effect
+until the next reset. EVENT_SEQ reads the sequence that the next event will
+carry.
 
 From the last beat of an in-order packet on an idle block to the first event's
 ``TVALID`` at most 16 cycles pass.
@@ -340,11 +343,11 @@ may arrive in either order. Every response is OKAY.
 
 A 64-bit register is two words. A write of its low word is held and takes
 effect with the next write of its high word, which takes the low word last
-written since reset (its reset value if there was none). A read of its low word returns
-the low word and holds the high word, which the next read of the high word
-returns once. A read of the high word with no low-word read before it returns
-the live high word. A low word waiting for its high word is not seen in reads.
-A write of SESSION_HI resyncs whatever its strobes.
+written since reset (its reset value if there was none). A read of its low word
+returns the low word and holds the high word, which the next read of the high
+word returns once. A read of the high word with no low-word read before it
+returns the live high word. A low word waiting for its high word is not seen in
+reads. A write of SESSION_HI resyncs whatever its strobes.
 
 The C header ``sw/include/qlb_fh_regs.h`` gives every offset, field and value
 of this table. The reset column is the full-size build.
