@@ -310,7 +310,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for three units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` closes on the release RTL (make pnr-qlb_cfg, 1 h 17 min, 5.1 GB). The first run of `qlb_best` on the release RTL routed every net with no DRC violation and met setup at both corners, but missed hold at BC by 1.7 ps on a flop feeding its leaf tile's write address (make pnr-qlb_best, 2 h 21 min, 9.8 GB). The layout config now repairs hold with a 20 ps margin, which has not been run. The order table, scheduler and delta units have no finished layout. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for three units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` closes on the release RTL (make pnr-qlb_cfg, 1 h 17 min, 5.1 GB). The first run of `qlb_best` on the release RTL routed every net with no DRC violation and met setup at both corners, but missed hold at BC by 1.7 ps on a flop feeding its leaf tile's write address (make pnr-qlb_best, 2 h 21 min, 9.8 GB). The layout config now repairs hold with a 20 ps margin, which has not been run. A run of `qlb_sched` was stopped in its detailed route, which could not finish in the time it had (439.6 ps of setup slack after global route). The order table, scheduler and delta units have no finished layout. See `syn/README.rst`. |
 | RAM wire share is known only up to global route | no | From the second ladder layout, after global route: address and enable nets lost 320 to 610 ps of slack, write data at most 379 ps and read data at most 242 ps. No post-route figure exists, and no full-size RAM path has been re-registered from it. |
 
 ### Feed handler
