@@ -181,7 +181,7 @@ reference model.
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros, and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). qlb_cfg closes: 12,190 of 12,190 nets routed, 0 violations, setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps at WC and BC (12,052 cells, utilization 41.3%, 1 h 17 min, 5.1 GB). The other five units have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress, make pnr-qlb_cfg |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 53 min 36 s on the 8-core machine beside a layout and other runs (load average 12 to 16), 76 passed, 0 failed, and every other target passed | .ci/run |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 33 min 29 s on the 8-core machine, beside a layout for its first 10 minutes, with the feed handler's targets added: 76 passed, 0 failed, the feed handler's 64 cases, unit testbenches and system case passed, and every other target passed | .ci/run |
 
 ## Formal proofs
 
