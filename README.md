@@ -48,7 +48,8 @@ and Known issues gives their figures:
 | Implementation | the ASAP7 synthesis and timing flow and the layout config of the reduced build |
 | Feed handler | `qlb_fh_top`, a block of its own with A/B line arbitration and gap recovery, whose event output drives the event input (see Feed handler) |
 
-Every figure under Measured results was measured on this tree.
+Every figure under Measured results was measured on the release RTL of
+`qlb_top`, which this tree keeps unchanged.
 
 ## Features
 
@@ -144,8 +145,10 @@ case files").
 
 ## Measured results
 
-Every figure below was measured on the release tree by the target in its last
-column. The top-level figures come from `make tb-test`, which prints the worst
+Every figure below was measured by the target in its last column on the
+release tree, whose `qlb_top` RTL this tree keeps unchanged. The CI run, the
+coverage, mutant and proof figures and the `qlb_cfg` and `qlb_best` layouts were
+measured again on this tree. The top-level figures come from `make tb-test`, which prints the worst
 of each figure over all cases after the per-case lines, and the coverage run of
 `make ci` gives the same figures. The model figures come from the Python
 reference model.
