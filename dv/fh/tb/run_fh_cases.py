@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
-import os
 import pathlib
-import resource
-import signal
 import subprocess
 import sys
-import time
+
+# The known-issue list, the verdict of a log and the limits of a child are
+# those of the block's own case runner
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "tb"))
+from run_cases import WALL_FACTOR, judge, limit_line, read_known, watch
 
 
 # Figures where a lower value is the worse one
@@ -17,67 +18,6 @@ LOW_IS_WORSE = {"event_rate"}
 # stretch. The wall-clock limit only catches a child that stops using the
 # processor without exiting, so it is set far above the processor limit.
 CPU_LIMIT = 600
-WALL_FACTOR = 4
-CPU_GRACE = 10  # SIGXCPU first, SIGKILL this much later
-
-
-def read_known(path):
-    known = {}
-    if not path.exists():
-        return known
-    for line in path.read_text().splitlines():
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        name, _, reason = line.partition(" ")
-        known[name] = reason.strip() or "no reason given"
-    return known
-
-
-def judge(name, log, code):
-    text = log.read_text(errors="replace").splitlines() if log.exists() else []
-    passed = code == 0 and f"RESULT PASS {name}" in text
-    first = next((line for line in text
-                  if line.startswith("FAIL") or "%Error" in line or "%Fatal" in line), None)
-    if not passed and first is None:
-        if code < 0:
-            first = f"stopped by {signal.Signals(-code).name}, no result line"
-        else:
-            first = f"exit code {code}, no result line"
-    return passed, first
-
-
-# Reap the child with wait4 to get its own processor time. It is polled rather
-# than waited on, so that the wall-clock kill can only reach a child that has
-# not been reaped yet and whose process id is therefore still its own.
-def watch(child, cpu_limit, wall_limit):
-    try:
-        resource.prlimit(child.pid, resource.RLIMIT_CPU, (cpu_limit, cpu_limit + CPU_GRACE))
-    except ProcessLookupError:
-        pass
-    deadline = time.monotonic() + wall_limit
-    pause = 0.01
-    late = False
-    while True:
-        pid, state, usage = os.wait4(child.pid, os.WNOHANG)
-        if pid:
-            break
-        if time.monotonic() > deadline:
-            late = True
-            os.kill(child.pid, signal.SIGKILL)
-            pid, state, usage = os.wait4(child.pid, 0)
-            break
-        time.sleep(pause)
-        pause = min(2 * pause, 0.5)
-    code = os.waitstatus_to_exitcode(state)
-    cpu = usage.ru_utime + usage.ru_stime
-    if late:
-        limit = "wall-clock"
-    elif code == -signal.SIGXCPU or cpu >= cpu_limit:
-        limit = "processor-time"
-    else:
-        limit = None
-    return code, limit, cpu
 
 
 def run_case(binary, cases, logs, name, plusargs, cpu_limit, wall_limit):
@@ -90,13 +30,11 @@ def run_case(binary, cases, logs, name, plusargs, cpu_limit, wall_limit):
         child = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT)
         code, limit, cpu = watch(child, cpu_limit, wall_limit)
     if limit:
-        seconds = cpu_limit if limit == "processor-time" else wall_limit
-        message = f"FAIL {limit} limit of {seconds} s reached, case stopped"
+        message = limit_line(limit, cpu_limit if limit == "cpu" else wall_limit)
         with log.open("a") as out:
             out.write(f"{message} ({cpu:.1f} s processor)\n")
         return False, message, log
-    passed, first = judge(name, log, code)
-    return passed, first, log
+    return judge(name, log, code)
 
 
 def print_figures(names, logs):
