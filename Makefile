@@ -25,7 +25,8 @@ ci:
 	exit $$status
 
 # LINT
-LINTS := verilator verilator-small slang slang-small fh-verilator fh-verilator-reduced fh-slang format regs
+LINTS := verilator verilator-small slang slang-small fh-verilator fh-verilator-reduced fh-verilator-small fh-slang \
+         format regs
 FH_F  := rtl/qlb_fh.f
 VERIBLE_FORMAT ?= verible-verilog-format
 
@@ -50,6 +51,9 @@ lint-fh-verilator:
 
 lint-fh-verilator-reduced:
 	$(VERILATOR) --lint-only --quiet -Wall -DQLB_REDUCED $(VLT) -F $(FH_F) --top-module qlb_fh_top
+
+lint-fh-verilator-small:
+	$(VERILATOR) --lint-only --quiet -Wall -DQLB_SMALL $(VLT) -F $(FH_F) --top-module qlb_fh_top
 
 lint-fh-slang:
 	$(SLANG) -Wextra -Werror -F $(FH_F) --top qlb_fh_top

@@ -4,8 +4,10 @@
 SBY           ?= sby
 FORMAL_DIR    := formal
 FORMAL_BUILD  := $(BUILD)/formal
+# The feed handler's proofs are the files fh_*.sby
+FH_PROOFS     := $(sort $(patsubst $(FORMAL_DIR)/%.sby,%,$(wildcard $(FORMAL_DIR)/fh_*.sby)))
 FORMAL_PROOFS := level best best_search commit ot_commit delta_beat delta_bank sched_order delta_stamp \
-                 sched_bound delta_port cfg_count guard
+                 sched_bound delta_port cfg_count guard $(FH_PROOFS)
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 

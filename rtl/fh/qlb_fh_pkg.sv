@@ -2,9 +2,12 @@
 package qlb_fh_pkg;
 
   // SIZES
-`ifdef QLB_REDUCED
-  localparam int LINE_WORDS = 512;  // buffer words of A and B
-  localparam int REPLAY_WORDS = 512;  // buffer words of R
+`ifdef QLB_SMALL
+  localparam int LINE_WORDS = 64;  // buffer words of A and B
+  localparam int REPLAY_WORDS = 16;  // buffer words of R
+`elsif QLB_REDUCED
+  localparam int LINE_WORDS = 512;
+  localparam int REPLAY_WORDS = 512;
 `else
   localparam int LINE_WORDS = 8192;
   localparam int REPLAY_WORDS = 2048;
