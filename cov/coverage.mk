@@ -26,7 +26,10 @@ COV_FLAGS     := $(subst --build-jobs $(TB_JOBS),--build-jobs $(COV_JOBS),$(TB_V
 # report.py adds +verilator+coverage+file+ so that each case writes its own data file.
 COV_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
 
-.PHONY: coverage cov-build cov-test
+.PHONY: coverage cov-qlb cov-build cov-test
+
+# The feed handler's coverage is its own report, with its own figures and cover points
+coverage: cov-qlb fh-coverage
 
 cov-build: $(COV_BIN)
 
@@ -36,7 +39,7 @@ $(COV_BIN): $(COV_SOURCES)
 	  -F $(COV_ROOT)/dv/tb/qlb_tb.f > $(COV_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(COV_BUILD)/build.log; exit 1; }
 
-coverage: $(COV_BIN) cases
+cov-qlb: $(COV_BIN) cases
 	$(COV_PYTHON) $(COV_ROOT)/dv/cov/report.py --binary $(COV_BIN) --cases $(COV_CASES) \
 	  --known $(COV_KNOWN) --exclude $(COV_EXCLUDE) --rtl $(COV_ROOT)/rtl \
 	  --cover $(COV_POINTS) --cover-known $(COV_MISSES) --build $(COV_BUILD) \

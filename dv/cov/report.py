@@ -2,13 +2,13 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import importlib.util
 import pathlib
 import re
 import subprocess
 import sys
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "tb"))
-import run_cases  # noqa: E402
+RUNNER = pathlib.Path(__file__).resolve().parents[1] / "tb" / "run_cases.py"
 
 KINDS = ("line", "branch")
 REGION = "ifndef-SYNTHESIS"
@@ -111,6 +111,32 @@ def user_points(path, source):
     return counts
 
 
+# A case runner gives read_known and run_case, and CASE_SUFFIX when its
+# stimulus files are not .stim
+def load_runner(path):
+    path = path.resolve()
+    if not path.exists():
+        raise SystemExit(f"{path} not found, coverage FAILED")
+    sys.path.insert(0, str(path.parent))
+    spec = importlib.util.spec_from_file_location(path.stem, path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def listed_files(path):
+    if not path.exists():
+        raise SystemExit(f"{path} not found, coverage FAILED")
+    files = set()
+    for text in path.read_text().splitlines():
+        text = text.split("//")[0].strip()
+        if text and not text.startswith(("+", "-")):
+            files.add((path.parent / text).resolve())
+    if not files:
+        raise SystemExit(f"{path} lists no file, coverage FAILED")
+    return files
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -132,7 +158,15 @@ def main():
     parser.add_argument("--cases", type=pathlib.Path, required=True)
     parser.add_argument("--known", type=pathlib.Path, required=True)
     parser.add_argument("--exclude", type=pathlib.Path, required=True)
-    parser.add_argument("--rtl", type=pathlib.Path, required=True)
+    parser.add_argument("--rtl", type=pathlib.Path, required=True,
+                        help="folder whose sources are counted")
+    parser.add_argument("--root", type=pathlib.Path,
+                        help="folder that file names and exclusion patterns are relative to, "
+                             "the parent of --rtl unless given")
+    parser.add_argument("--files", type=pathlib.Path,
+                        help="file list (.f) that limits the sources counted under --rtl")
+    parser.add_argument("--runner", type=pathlib.Path, default=RUNNER,
+                        help="case runner module, the top-level testbench's unless given")
     parser.add_argument("--build", type=pathlib.Path, required=True)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
@@ -149,8 +183,11 @@ def main():
     if not planned:
         print(f"no cover points in {args.cover}, coverage FAILED")
         return 1
+    runner = load_runner(args.runner)
+    suffix = getattr(runner, "CASE_SUFFIX", ".stim")
     rtl = args.rtl.resolve()
-    root = rtl.parent
+    root = args.root.resolve() if args.root else rtl.parent
+    counted = listed_files(args.files) if args.files else None
     data = args.build / "data"
     logs = args.build / "logs"
     for folder in (data, logs):
@@ -159,15 +196,15 @@ def main():
             old.unlink()
 
     # RUN CASES
-    names = sorted(path.stem for path in args.cases.glob("*.stim"))
+    names = sorted(path.stem for path in args.cases.glob(f"*{suffix}"))
     if not names:
         print(f"no cases in {args.cases}, coverage FAILED")
         return 1
-    known = run_cases.read_known(args.known)
+    known = runner.read_known(args.known)
     # Longest stimulus first, so that the long cases do not start last
-    order = sorted(names, key=lambda name: -(args.cases / f"{name}.stim").stat().st_size)
+    order = sorted(names, key=lambda name: -(args.cases / f"{name}{suffix}").stat().st_size)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = {name: pool.submit(run_cases.run_case, args.binary, args.cases.resolve(), logs,
+        runs = {name: pool.submit(runner.run_case, args.binary, args.cases.resolve(), logs,
                                   name, [*args.plusargs,
                                          f"+verilator+coverage+file+{data / name}.dat"],
                                   args.timeout)
@@ -206,6 +243,8 @@ def main():
         kind = keys.get("t")
         source = pathlib.Path(keys.get("f", "")).resolve()
         if kind not in KINDS or not source.is_relative_to(rtl):
+            continue
+        if counted is not None and source not in counted:
             continue
         name = str(source.relative_to(root))
         line = int(keys.get("l", 0))
@@ -250,9 +289,15 @@ def main():
     # COVER POINTS
     totals = user_points(merged, cover_source)
     reached = {name: 0 for name in totals}
+    hitters = {name: [] for name in totals}
     for dat in merged_cases:
         for name, count in user_points(dat, cover_source).items():
             reached[name] = reached.get(name, 0) + (count > 0)
+            if count:
+                hitters.setdefault(name, []).append(dat.stem)
+    with (args.build / "cover_cases.txt").open("w") as out:
+        for name in planned:
+            out.write(f"{name} {' '.join(sorted(hitters.get(name, []))) or '-'}\n")
     print()
     print(f"{'cover point':34} {'hits':>10} {'cases':>6}  status")
     cover_failed = []
@@ -271,6 +316,7 @@ def main():
     hit = sum(1 for name in planned if totals.get(name))
     print(f"{len(planned)} cover points, {hit} hit, "
           f"{sum(1 for name in planned if name in cover_known and not totals.get(name))} known misses")
+    print(f"cases that reach each cover point in {args.build / 'cover_cases.txt'}")
 
     # VERDICT
     status = 0

@@ -921,6 +921,101 @@ def m2_resync_floor():
     return c
 
 
+@case
+def retry_answered_twice():
+    # The first answer lands after the timeout, so the retry is answered too
+    # and its copy behind the first one is a duplicate on R
+    c = Case('retry_answered_twice', 171)
+    cycle = c.setup(req_timeout=3000)
+    c.answer(0, 'full', 4500)
+    c.answer(1, 'full', 40)
+    packets = [c.feed.packet() for _ in range(130)]
+    c.dual(packets, cycle, spacing=150, lose_a={100, 101, 102}, lose_b={100, 101, 102})
+    return c
+
+
+@case
+def resync_meets():
+    # A CTRL.RESYNC in the middle of a long packet on both lines, while a
+    # stalled consumer keeps events in the FIFO
+    c = Case('resync_meets', 172, ev_stall=950)
+    cycle = c.setup()
+    burst = [c.feed.packet(messages=[c.feed.book() for _ in range(40)]) for _ in range(4)]
+    cycle = c.dual(burst, cycle, spacing=200)
+    c.dual([c.feed.adds(60)], cycle + 100)
+    c.write(cycle + 180, CTRL, CTRL_ENABLE | CTRL_RECOVER | 4)
+    cycle = c.throwaway(cycle + 600)
+    c.dual([c.feed.packet() for _ in range(20)], cycle, spacing=200)
+    return c
+
+
+@case
+def lost_saturate():
+    # RECOVER clear and a jump of 2^33 sequences on both lines, so LOST_COUNT
+    # and MSGS_LOST saturate, then a small loss on top. Both timers are 0, and
+    # the first packets cross a 16-bit boundary of the sequence.
+    c = Case('lost_saturate', 173)
+    cycle = c.setup(ctrl=CTRL_ENABLE, arb_wait=0, req_timeout=0)
+    c.feed.seq = 0xFFE0
+    cycle = c.dual([c.feed.packet() for _ in range(10)], cycle, spacing=150)
+    c.feed.seq += 1 << 33
+    cycle = c.dual([c.feed.packet() for _ in range(10)], cycle + 300, spacing=150)
+    c.feed.seq += 3
+    c.dual([c.feed.packet() for _ in range(10)], cycle + 300, spacing=150)
+    return c
+
+
+@case
+def overlap_take():
+    # A loses a packet, R answers its first 2 messages, and B's copy 3,000
+    # cycles later is taken from its third message
+    c = Case('overlap_take', 174, measure_gap=1)
+    cycle = c.setup(arb_wait=1000)
+    c.answer(0, 'part', 40, 2)
+    packets = [c.feed.packet(c.rng.randrange(4, 9), odd=0.3) for _ in range(60)]
+    c.dual(packets, cycle, skew=3000, spacing=150, lose_a={30})
+    return c
+
+
+@case
+def request_backpressure():
+    # The request port is ready in 10% of cycles, and each request must still
+    # be valid within 4 cycles of its confirmation
+    c = Case('request_backpressure', 175, req_ready=10, measure_gap=1)
+    cycle = c.setup()
+    packets = [c.feed.packet() for _ in range(60)]
+    c.dual(packets, cycle, spacing=150, lose_a={20, 21, 40}, lose_b={20, 21, 40})
+    return c
+
+
+@case
+def line_slot_unmapped():
+    # Counters on all three lines, then reads of the unmapped slot after line R
+    c = Case('line_slot_unmapped', 181)
+    cycle = c.setup()
+    packets = [c.feed.packet() for _ in range(60)]
+    lose = {20, 21, 40}
+    c.dual(packets, cycle, spacing=150, lose_a=lose, lose_b=lose, swap_a={30: (packets[30], 1)},
+           swap_b={50: (bad_session(packets[50]), 0)})
+    c.readback = lambda: list(READBACK) + [LINE_CNT + 32 * 3 + 4 * index for index in range(8)]
+    return c
+
+
+@case
+def session_reset():
+    # SESSION is never written, so every line checks against its reset value
+    c = Case('session_reset', 182, session='0')
+    c.feed.session = 0
+    cycle = 10
+    for addr, value in ((FEED, 1), (ARB_WAIT, 4096), (REQ_TIMEOUT, 20000), (IRQ_ENABLE, 7),
+                        (CTRL, CTRL_ENABLE | CTRL_RECOVER)):
+        cycle = c.write(cycle, addr, value)
+    cycle = c.throwaway(cycle + 100, session=0)
+    packets = [c.feed.packet() for _ in range(40)]
+    c.dual(packets, cycle, spacing=150, lose_a={10, 11}, lose_b={10, 11})
+    return c
+
+
 def random_case(name, seed):
     # A draw that lands near a timer is replaced by the next one on its own
     # seed, so the set of cases stays the same from run to run.

@@ -7,3 +7,4 @@ qlb_fh_tb_check.sv
 qlb_fh_tb_assert.sv
 qlb_fh_tb_measure.sv
 qlb_fh_tb.sv
+qlb_fh_tb_cover.sv

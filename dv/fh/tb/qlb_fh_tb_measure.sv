@@ -288,11 +288,13 @@ module qlb_fh_tb_measure (
       end
     end
     if (knobs["measure_gap"] != 0) begin
-      // Both bounds hold only while o_req is ready
-      if (knobs["req_ready"] != 100) fail("measure_gap needs req_ready 100", 1'b1);
+      // TVALID of a request may not wait for TREADY, so the request bound holds
+      // at any req_ready. The progress bound holds only while o_req is ready.
       check("confirm_to_request", request_worst, REQUEST_TARGET, request_samples);
       check("open_to_confirm", confirm_worst, arb_wait + SLACK, confirm_samples);
-      check("stall_confirmed", still_worst, (retries + 1) * timeout + SLACK, confirm_samples);
+      if (knobs["req_ready"] == 100) begin
+        check("stall_confirmed", still_worst, (retries + 1) * timeout + SLACK, confirm_samples);
+      end
     end
   endfunction
 

@@ -2,13 +2,13 @@
 import argparse
 import concurrent.futures
 import pathlib
-import subprocess
 import sys
 
 # The known-issue list, the verdict of a log and the limits of a child are
 # those of the block's own case runner
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "tb"))
-from run_cases import WALL_FACTOR, judge, limit_line, read_known, watch
+import run_cases
+from run_cases import WALL_FACTOR, read_known, verdict
 
 
 # Figures where a lower value is the worse one
@@ -18,23 +18,38 @@ LOW_IS_WORSE = {"event_rate"}
 # stretch. The wall-clock limit only catches a child that stops using the
 # processor without exiting, so it is set far above the processor limit.
 CPU_LIMIT = 600
+CASE_SUFFIX = ".fh"
 
 
-def run_case(binary, cases, logs, name, plusargs, cpu_limit, wall_limit):
+# The exit code goes beside the log, as the block's runner keeps it, so that a
+# coverage run can be judged again from its logs
+def run_case(binary, cases, logs, name, plusargs, cpu_limit=CPU_LIMIT, wall_limit=None):
     log = logs / f"{name}.log"
+    (logs / f"{name}.exit").unlink(missing_ok=True)
     if not (cases / f"{name}.exp").exists():
         log.write_text(f"FAIL no expected file {name}.exp\n")
         return False, f"FAIL no expected file {name}.exp", log
-    command = [str(binary), f"+case={name}", f"+cases={cases}", *plusargs]
-    with log.open("w") as out:
-        child = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT)
-        code, limit, cpu = watch(child, cpu_limit, wall_limit)
-    if limit:
-        message = limit_line(limit, cpu_limit if limit == "cpu" else wall_limit)
-        with log.open("a") as out:
-            out.write(f"{message} ({cpu:.1f} s processor)\n")
-        return False, message, log
-    return judge(name, log, code)
+    return run_cases.run_case(binary, cases, logs, name, plusargs, cpu_limit, wall_limit)
+
+
+def logged(binary, cases, logs, name):
+    log = logs / f"{name}.log"
+    status = logs / f"{name}.exit"
+    if not status.exists() or not log.exists():
+        return "no run of this case in the logs"
+    inputs = [binary, cases / f"{name}.fh", cases / f"{name}.exp"]
+    newest = max(path.stat().st_mtime for path in inputs if path.exists())
+    if status.stat().st_mtime < newest:
+        return "the logged run is older than the binary or the case"
+    return None
+
+
+def read_case(binary, cases, logs, name):
+    log = logs / f"{name}.log"
+    problem = logged(binary, cases, logs, name)
+    if problem:
+        return False, problem, log
+    return verdict(name, log, logs / f"{name}.exit")
 
 
 def print_figures(names, logs):
@@ -68,6 +83,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--cpu-limit", type=int, default=CPU_LIMIT,
                         help="processor seconds allowed to each case")
+    parser.add_argument("--from-logs", action="store_true",
+                        help="judge the runs already in --logs, made by --binary")
     parser.add_argument("plusargs", nargs="*")
     args = parser.parse_args()
 
@@ -89,9 +106,13 @@ def main():
     wall_limit = WALL_FACTOR * args.cpu_limit
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        started = {name: pool.submit(run_case, args.binary, cases, args.logs, name, args.plusargs,
-                                     args.cpu_limit, wall_limit)
-                   for name in order}
+        if args.from_logs:
+            started = {name: pool.submit(read_case, args.binary, cases, args.logs, name)
+                       for name in order}
+        else:
+            started = {name: pool.submit(run_case, args.binary, cases, args.logs, name, args.plusargs,
+                                         args.cpu_limit, wall_limit)
+                       for name in order}
         for name in names:
             ok, first, log = started[name].result()
             if ok:
@@ -108,6 +129,8 @@ def main():
     stale = sorted(set(known) - set(names))
     for name in stale:
         print(f"known issue {name} has no case in {args.cases}")
+    if args.from_logs:
+        names = [name for name in names if not logged(args.binary, cases, args.logs, name)]
     print_figures(names, args.logs)
     if known_failed:
         print(f"{known_failed} known issues failed as listed, not counted as failures")

@@ -1,0 +1,364 @@
+// Functional cover points of the feed handler's test plan, bound into qlb_fh_top.
+/* verilator lint_off UNUSEDSIGNAL */
+module qlb_fh_tb_cover
+  import qlb_fh_pkg::*;
+#(
+    parameter int DESC_LIMIT = LINE_WORDS / 4 * 3 / 4  // descriptors held before the guard trips
+) (
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    // PORTS
+    input logic        [NUM_LINES-1:0] i_tvalid,
+    input logic        [NUM_LINES-1:0] i_tlast,
+    input logic                        i_r_tready,
+    input logic                        i_req_tvalid,
+    input logic                        i_req_tready,
+    input logic                        i_ev_tvalid,
+    input logic                        i_ev_tready,
+    input logic                        i_irq,
+    // CONFIGURATION
+    input logic                        i_enable,
+    input logic                        i_recover_en,
+    input logic                        i_flush,
+    input logic                        i_new_session,
+    input high_water_t                 i_high_water,
+    // LINES
+    input logic        [NUM_LINES-1:0] i_head_valid,
+    input head_t       [NUM_LINES-1:0] i_head,
+    input logic        [NUM_LINES-1:0] i_head_pop,
+    input logic        [NUM_LINES-1:0] i_head_take,
+    input held_t       [          1:0] i_held_words,
+    input held_t       [          1:0] i_held_desc,
+    input line_count_t [NUM_LINES-1:0] i_line_count,
+    // ARBITER AND RECOVERY
+    input logic        [NUM_LINES-1:0] i_dup,
+    input logic                        i_based,
+    input logic                        i_both_ahead,
+    input logic                        i_lose,
+    input logic                        i_lost,
+    input lost_t                       i_lost_range,
+    input logic                        i_take_valid,
+    input take_t                       i_take,
+    input logic                        i_gap_open,
+    input logic                        i_gap_confirmed,
+    input logic                        i_count_request,
+    input logic                        i_count_retry,
+    input logic                        i_count_recovered,
+    // READER AND DECODER
+    input logic                        i_chunk_valid,
+    input chunk_t                      i_chunk,
+    input logic                        i_count_skipped,
+    input logic                        i_count_unknown,
+    input logic                        i_ev_fifo_full
+);
+
+  // PACKETS IN PROGRESS
+  logic [NUM_LINES-1:0] beat;
+  logic [NUM_LINES-1:0] in_packet_r;
+
+  assign beat = i_tvalid & {i_r_tready, 2'b11};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_packet_r <= '0;
+    end else begin
+      for (int line = 0; line < NUM_LINES; line++) begin
+        if (beat[line] && i_enable) begin
+          in_packet_r[line] <= !i_tlast[line];
+        end
+      end
+    end
+  end
+
+  // DECISIONS
+  logic [NUM_LINES-1:0] taken;
+  logic [NUM_LINES-1:0] popped_dup;
+  logic                 heartbeat_dup;
+
+  assign taken      = i_head_pop & i_head_take;
+  assign popped_dup = i_head_pop & ~i_head_take;
+
+  always_comb begin
+    heartbeat_dup = 1'b0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (popped_dup[line] && (i_head[line].count == '0)) begin
+        heartbeat_dup = 1'b1;
+      end
+    end
+  end
+
+  // GAP HISTORY
+  // Cleared at every resync, so a point never joins two sequence spaces
+  logic request_sent_r;  // a request moved since the gap was confirmed
+  logic requests_r;  // a request of this gap moved, and no timeout has come
+  logic retry_r;  // a timeout retry since the last resync
+  logic retried_gap_r;  // a timeout retry in the open gap
+  logic r_taken_r;
+  seq_t r_take_seq_r;
+  logic pending_loss_r;  // a loss request met a take
+  logic lose_r;
+  logic lose_lost_r;  // the loss request has been answered by a loss
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      request_sent_r <= 1'b0;
+      requests_r     <= 1'b0;
+      retry_r        <= 1'b0;
+      retried_gap_r  <= 1'b0;
+      r_taken_r      <= 1'b0;
+      r_take_seq_r   <= '0;
+      pending_loss_r <= 1'b0;
+      lose_r         <= 1'b0;
+      lose_lost_r    <= 1'b0;
+    end else begin
+      if (!i_gap_open) begin
+        request_sent_r <= 1'b0;
+        requests_r     <= 1'b0;
+        retried_gap_r  <= 1'b0;
+      end else begin
+        if (i_req_tvalid && i_req_tready) begin
+          request_sent_r <= 1'b1;
+        end
+        if (i_count_request) begin
+          requests_r <= !i_count_retry;
+        end
+        if (i_count_retry) begin
+          retried_gap_r <= 1'b1;
+        end
+      end
+      if (i_count_retry) begin
+        retry_r <= 1'b1;
+      end
+      if (taken[LINE_R]) begin
+        r_taken_r    <= 1'b1;
+        r_take_seq_r <= i_head[LINE_R].seq;
+      end
+      lose_r <= i_lose;
+      if (!i_lose) begin
+        pending_loss_r <= 1'b0;
+        lose_lost_r    <= 1'b0;
+      end else begin
+        if (|taken) begin
+          pending_loss_r <= 1'b1;
+        end
+        if (i_lost) begin
+          lose_lost_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // RESYNC AND GAP AGE
+  logic       resync_r;  // a resync with no baseline since
+  logic       floor_r;  // a CTRL.RESYNC with no head of A or B popped since
+  logic [4:0] open_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resync_r   <= 1'b0;
+      floor_r    <= 1'b0;
+      open_age_r <= '0;
+    end else begin
+      if (i_flush) begin
+        resync_r <= 1'b1;
+      end else if (i_based) begin
+        resync_r <= 1'b0;
+      end
+      if (i_flush) begin
+        floor_r <= !i_new_session;
+      end else if (|i_head_pop[LINE_B:LINE_A]) begin
+        floor_r <= 1'b0;
+      end
+      if (!i_gap_open) begin
+        open_age_r <= '0;
+      end else if (!(&open_age_r)) begin
+        open_age_r <= open_age_r + 1'b1;
+      end
+    end
+  end
+
+  // HOLD GUARD
+  logic words_over;
+  logic desc_over;
+
+  assign words_over = (i_held_words[LINE_A] > held_t'(i_high_water))
+      || (i_held_words[LINE_B] > held_t'(i_high_water));
+  assign desc_over = (i_held_desc[LINE_A] > held_t'(DESC_LIMIT))
+      || (i_held_desc[LINE_B] > held_t'(DESC_LIMIT));
+
+  // WINDOW GEOMETRY
+  // A message that ends a packet and starts before its last 32-byte boundary
+  // spans the ends of two chunks, so both leave the decoder's window when it is
+  // walked. The walk is followed from the length fields at the chunk port.
+  logic [PKT_LEN_W:0] position_r;  // packet bytes seen
+  logic [PKT_LEN_W:0] position_nxt;
+  logic [PKT_LEN_W:0] message_r;  // start of the next message
+  logic [PKT_LEN_W:0] message_nxt;
+  logic [PKT_LEN_W:0] last_start_r;  // start of the message that ends at message_r
+  logic [PKT_LEN_W:0] last_start_nxt;
+  logic [        7:0] length_high_r;
+  logic [        7:0] length_high_nxt;
+  logic               double_pop;
+
+  always_comb begin
+    position_nxt    = i_chunk.sop ? '0 : position_r;
+    message_nxt     = i_chunk.sop ? (PKT_LEN_W + 1)'(MSG_FIRST) : message_r;
+    last_start_nxt  = i_chunk.sop ? '0 : last_start_r;
+    length_high_nxt = length_high_r;
+    for (int index = 0; index < CHUNK_BYTES; index++) begin
+      if (index < int'(i_chunk.bytes)) begin
+        if (position_nxt == message_nxt) begin
+          length_high_nxt = i_chunk.data[8*index+:8];
+        end else if (position_nxt == message_nxt + 1'b1) begin
+          last_start_nxt = message_nxt;
+          message_nxt = message_nxt + (PKT_LEN_W + 1)'({length_high_nxt, i_chunk.data[8*index+:8]}) + (PKT_LEN_W + 1)'(2);
+        end
+        position_nxt = position_nxt + 1'b1;
+      end
+    end
+    double_pop = i_chunk_valid && !i_chunk.skip && i_chunk.eop && (message_nxt == position_nxt)
+        && (position_nxt[4:0] != '0) && (position_nxt - last_start_nxt <= (PKT_LEN_W + 1)'(CHUNK_BYTES))
+        && (last_start_nxt[PKT_LEN_W:5] != position_nxt[PKT_LEN_W:5]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      position_r    <= '0;
+      message_r     <= '0;
+      last_start_r  <= '0;
+      length_high_r <= '0;
+    end else if (i_chunk_valid && !i_chunk.skip) begin
+      position_r    <= position_nxt;
+      message_r     <= message_nxt;
+      last_start_r  <= last_start_nxt;
+      length_high_r <= length_high_nxt;
+    end
+  end
+
+  // COVER POINTS
+  `define QLB_COVER(name, expr) \
+  name : cover property (@(posedge i_clk) disable iff (!i_rst_n) (expr));
+
+  // Requests that meet
+  `QLB_COVER(mt_take_and_dup, (|taken) && (|popped_dup))
+  `QLB_COVER(mt_late_take_while_lost, i_lose && (|taken))
+  `QLB_COVER(mt_resync_packet, i_flush && (|in_packet_r))
+  `QLB_COVER(mt_resync_request, i_flush && (request_sent_r || i_req_tvalid))
+  `QLB_COVER(mt_resync_events, i_flush && i_ev_tvalid)
+  `QLB_COVER(mt_retry_answered_twice,
+             popped_dup[LINE_R] && r_taken_r && retry_r && (i_head[LINE_R].seq == r_take_seq_r))
+  `QLB_COVER(mt_gap_both_lines, i_gap_confirmed && !$past(i_gap_confirmed)
+             && i_both_ahead && (open_age_r < 5'd8))
+
+  // Drops by line and reason
+  `QLB_COVER(drop_frame_a, i_line_count[LINE_A].frame)
+  `QLB_COVER(drop_frame_b, i_line_count[LINE_B].frame)
+  `QLB_COVER(drop_frame_r, i_line_count[LINE_R].frame)
+  `QLB_COVER(drop_runt_a, i_line_count[LINE_A].runt)
+  `QLB_COVER(drop_runt_b, i_line_count[LINE_B].runt)
+  `QLB_COVER(drop_runt_r, i_line_count[LINE_R].runt)
+  `QLB_COVER(drop_oversize_a, i_line_count[LINE_A].oversize)
+  `QLB_COVER(drop_oversize_b, i_line_count[LINE_B].oversize)
+  `QLB_COVER(drop_oversize_r, i_line_count[LINE_R].oversize)
+  `QLB_COVER(drop_session_a, i_line_count[LINE_A].session)
+  `QLB_COVER(drop_session_b, i_line_count[LINE_B].session)
+  `QLB_COVER(drop_session_r, i_line_count[LINE_R].session)
+  `QLB_COVER(drop_malformed_a, i_line_count[LINE_A].malformed)
+  `QLB_COVER(drop_malformed_b, i_line_count[LINE_B].malformed)
+  `QLB_COVER(drop_malformed_r, i_line_count[LINE_R].malformed)
+  `QLB_COVER(drop_overflow_a, i_line_count[LINE_A].overflow)
+  `QLB_COVER(drop_overflow_b, i_line_count[LINE_B].overflow)
+
+  // Arbitration
+  `QLB_COVER(arb_take_a, taken[LINE_A])
+  `QLB_COVER(arb_take_b, taken[LINE_B])
+  `QLB_COVER(arb_take_r, taken[LINE_R])
+  `QLB_COVER(arb_dup_a, i_dup[LINE_A])
+  `QLB_COVER(arb_dup_b, i_dup[LINE_B])
+  `QLB_COVER(arb_dup_r, i_dup[LINE_R])
+  `QLB_COVER(arb_dup_heartbeat, heartbeat_dup)
+  `QLB_COVER(arb_r_before_baseline, !i_based && popped_dup[LINE_R])
+  `QLB_COVER(arb_skip_queued, i_take_valid && i_take.skip)
+  `QLB_COVER(arb_take_overlap, i_take_valid && !i_take.skip && (i_take.first != '0))
+
+  // Gap recovery
+  `QLB_COVER(gap_confirm_one_line, i_gap_confirmed && !$past(i_gap_confirmed) && !i_both_ahead)
+  `QLB_COVER(gap_next_chunk, i_count_request && !i_count_retry && requests_r)
+  `QLB_COVER(gap_retry, i_count_retry)
+  `QLB_COVER(gap_recovered, i_count_recovered)
+  `QLB_COVER(gap_lost_retries, i_lost && i_recover_en && retried_gap_r)
+  `QLB_COVER(gap_lost_recover_off, i_lost && !i_recover_en && !resync_r)
+  `QLB_COVER(gap_lost_resync, i_lost && resync_r)
+  `QLB_COVER(gap_hold_words, i_lose && !lose_r && words_over)
+  `QLB_COVER(gap_hold_desc, i_lose && !lose_r && desc_over)
+
+  // Protocol model counterexamples
+  `QLB_COVER(cx_pending_loss, i_lost && pending_loss_r && (i_lost_range.count != '0))
+  `QLB_COVER(cx_resync_floor, floor_r && (|popped_dup[LINE_B:LINE_A]))
+  `QLB_COVER(cx_empty_loss, lose_r && !i_lose && !lose_lost_r && !i_lost)
+
+  // Decoder and output ports
+  `QLB_COVER(dec_double_pop, double_pop)
+  `QLB_COVER(dec_skipped, i_count_skipped)
+  `QLB_COVER(dec_unknown, i_count_unknown)
+  `QLB_COVER(port_ev_fifo_full, i_ev_fifo_full)
+  `QLB_COVER(port_ev_backpressure, i_ev_tvalid && !i_ev_tready)
+  `QLB_COVER(port_req_backpressure, i_req_tvalid && !i_req_tready)
+  `QLB_COVER(port_r_backpressure, i_tvalid[LINE_R] && !i_r_tready)
+  `QLB_COVER(port_irq, i_irq)
+
+  // Resyncs
+  `QLB_COVER(rs_ctrl, i_flush && !i_new_session && i_based)
+  `QLB_COVER(rs_session, i_flush && i_new_session)
+
+  `undef QLB_COVER
+
+  // Reset is the event itself here, so it is not a disable
+  rst_under_traffic :
+  cover property (@(posedge i_clk) i_rst_n ##1 (i_rst_n && (|in_packet_r)) ##1 !i_rst_n);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind qlb_fh_top qlb_fh_tb_cover u_cover (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_tvalid         (tvalid),
+    .i_tlast          ({i_r_tlast, i_b_tlast, i_a_tlast}),
+    .i_r_tready       (o_r_tready),
+    .i_req_tvalid     (o_req_tvalid),
+    .i_req_tready     (i_req_tready),
+    .i_ev_tvalid      (o_ev_tvalid),
+    .i_ev_tready      (i_ev_tready),
+    .i_irq            (o_irq),
+    .i_enable         (enable),
+    .i_recover_en     (recover_en),
+    .i_flush          (flush),
+    .i_new_session    (new_session),
+    .i_high_water     (high_water),
+    .i_head_valid     (head_valid),
+    .i_head           (head),
+    .i_head_pop       (head_pop),
+    .i_head_take      (head_take),
+    .i_held_words     (held_words[LINE_B:LINE_A]),
+    .i_held_desc      (held_desc[LINE_B:LINE_A]),
+    .i_line_count     (line_count),
+    .i_dup            (dup),
+    .i_based          (based),
+    .i_both_ahead     (both_ahead),
+    .i_lose           (lose),
+    .i_lost           (lost),
+    .i_lost_range     (lost_range),
+    .i_take_valid     (take_valid),
+    .i_take           (take),
+    .i_gap_open       (gap_open),
+    .i_gap_confirmed  (gap_confirmed),
+    .i_count_request  (count_request),
+    .i_count_retry    (count_retry),
+    .i_count_recovered(count_recovered),
+    .i_chunk_valid    (chunk_valid),
+    .i_chunk          (chunk),
+    .i_count_skipped  (count_skipped),
+    .i_count_unknown  (count_unknown),
+    .i_ev_fifo_full   (u_decode.u_event_fifo.o_full)
+);
