@@ -91,7 +91,7 @@ elab-fh:
 	$(YOSYS) -q -l $(BUILD)/elab/fh.log -p "read_slang -DSYNTHESIS -F $(FH_F) --top qlb_fh_top; script syn/elab_fh.ys"
 
 # TESTS
-UNITS := ingress_cfg order_table ladder best sched delta ot_addq fh_decode fh_arb
+UNITS := ingress_cfg order_table ladder best sched delta ot_addq fh_decode fh_arb fh_cfg
 
 test: unit tb-test fh-test fh-sys
 
@@ -128,6 +128,9 @@ unit-fh_decode:
 
 unit-fh_arb:
 	@$(call UNIT_RUN,fh_arb,dv/fh/unit/arb/run.sh $(BUILD)/unit/fh_arb)
+
+unit-fh_cfg:
+	@$(call UNIT_RUN,fh_cfg,dv/fh/unit/cfg/run.sh $(BUILD)/unit/fh_cfg)
 
 # Feed handler into qlb_top, both at the reduced size
 .PHONY: fh-sys

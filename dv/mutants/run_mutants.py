@@ -24,8 +24,40 @@ BINARIES = {"ingress_cfg": ["tb_{size}/tb"], "order_table": ["tb_{size}/tb"], "s
             "ladder_slide": ["{size}/tb_slide"],
             "best": ["best_{size}/tb"], "mid_log": ["mid_{size}/tb"]}
 
+# FEED HANDLER TESTS
+# Its unit testbenches by folder under dv/fh/unit, and the top-level testbench
+# on a list of cases, written as fh_top/name+name
+FH_SCRIPTS = {"fh_arb": "arb", "fh_decode": "decode", "fh_cfg": "cfg"}
+FH_TOP = "fh_top"
+FH_RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
+
 # Longer tests start first
-WEIGHTS = {"ladder_slide": 6, "best": 5, "ladder": 5, "order_table": 4, "delta": 3, "sched": 3, "ingress_cfg": 2}
+WEIGHTS = {"ladder_slide": 6, "best": 5, "ladder": 5, "order_table": 4, "delta": 3, "sched": 3, "ingress_cfg": 2,
+           "fh_top": 3, "fh_arb": 3, "fh_cfg": 2, "fh_decode": 1}
+
+
+def kind(test):
+    return test.split("/")[0]
+
+
+def rtl_folder(test):
+    return "rtl/fh" if kind(test) in FH_SCRIPTS or kind(test) == FH_TOP else "rtl/units"
+
+
+def known_test(test):
+    if kind(test) == FH_TOP:
+        return len(test.split("/")) == 2 and all(test.split("/")[1].split("+"))
+    if kind(test) in FH_SCRIPTS:
+        return test == kind(test)
+    return kind(test) in BINARIES and len(test.split("/")) == 2
+
+
+# All top-level mutants share one baseline, which runs every case they name
+def baseline_key(test, tests):
+    if kind(test) != FH_TOP:
+        return test
+    cases = sorted({case for other in tests if kind(other) == FH_TOP for case in other.split("/")[1].split("+")})
+    return FH_TOP + "/" + "+".join(cases)
 
 
 def read_table(path):
@@ -42,7 +74,7 @@ def read_table(path):
             sys.exit(f"{path}:{number}: unknown disposition {row['disposition']}")
         if row["disposition"] == "waived" and row["note"] in ("", "-"):
             sys.exit(f"{path}:{number}: a waived mutant needs its reason")
-        if row["test"].split("/")[0] not in BINARIES:
+        if not known_test(row["test"]):
             sys.exit(f"{path}:{number}: unknown test {row['test']}")
         rows.append(row)
     if len({row["id"] for row in rows}) != len(rows):
@@ -53,18 +85,116 @@ def read_table(path):
 
 
 def make_tree(root, tree, row):
-    unit = row["test"].split("/")[0]
-    folder = MAKE_TARGETS[unit][0] if unit in MAKE_TARGETS else SCRIPTS[unit][0]
+    unit = kind(row["test"])
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(root / "rtl", tree / "rtl")
-    shutil.copytree(root / "dv/unit" / folder, tree / "dv/unit" / folder)
+    if unit == FH_TOP:
+        # The testbench binds the formal checkers, which it finds in formal/
+        shutil.copytree(root / "dv/fh/tb", tree / "dv/fh/tb")
+        shutil.copy(root / "dv/fh/fh.mk", tree / "dv/fh/fh.mk")
+        shutil.copytree(root / "formal", tree / "formal", ignore=shutil.ignore_patterns("murphi"))
+    elif unit in FH_SCRIPTS:
+        folder = FH_SCRIPTS[unit]
+        shutil.copytree(root / "dv/fh/unit" / folder, tree / "dv/fh/unit" / folder)
+    else:
+        folder = MAKE_TARGETS[unit][0] if unit in MAKE_TARGETS else SCRIPTS[unit][0]
+        shutil.copytree(root / "dv/unit" / folder, tree / "dv/unit" / folder)
     if row.get("old") is not None:
-        target = tree / "rtl/units" / row["file"]
+        target = tree / rtl_folder(row["test"]) / row["file"]
         text = target.read_text()
         target.write_text(text.replace(row["old"], row["new"], 1))
 
 
-def run_test(tree, test, cpus, limit):
+# The cases of the top-level testbench come from the model, once for the whole run
+def write_fh_cases(root, build):
+    folder = build / "fh_model"
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(root / "dv/fh/model", folder / "dv/fh/model")
+    with open(build / "fh_cases.log", "w") as log:
+        code = subprocess.call([sys.executable, str(folder / "dv/fh/model/gen_fh_cases.py")], stdout=log,
+                               stderr=subprocess.STDOUT)
+    return folder / "dv/tests/cases/fh" if code == 0 else None
+
+
+# A unit run script prints one line a case, and FAIL only for a case that the
+# testbench itself failed. A case with no verdict, such as a time-out, prints ERROR.
+def judge_fh_unit(log_text, code):
+    lines = log_text.splitlines()
+    if code == 0:
+        return "survived", ""
+    if any(len(line.split()) > 1 and line.split()[1] == "FAIL" for line in lines):
+        return "killed", ""
+    errors = [line for line in lines if len(line.split()) > 1 and line.split()[1] == "ERROR"]
+    return "error", errors[0] if errors else f"exit code {code}, no case failed"
+
+
+# A top-level case is killed by its own FAIL verdict, which the cycle watchdog
+# also gives, or by an RTL assertion, which stops the run with no verdict.
+def judge_fh_case(name, log_text, code):
+    if code == 0 and f"RESULT PASS {name}" in log_text.splitlines():
+        return "survived", ""
+    if f"RESULT FAIL {name}" in log_text or "Assertion failed" in log_text:
+        return "killed", ""
+    return "error", f"{name}: exit code {code}, no verdict"
+
+
+def run_fh_top(tree, test, cases, cpu, limit, start):
+    out = tree / "out"
+    binary = out / "fh_tb/obj/Vqlb_fh_tb"
+    names = test.split("/")[1].split("+")
+    pin = lambda: os.sched_setaffinity(0, {cpu})
+    if cases is None:
+        return "error", "the case generator failed", binary
+    missing = [name for name in names if not (cases / f"{name}.fh").exists() or not (cases / f"{name}.exp").exists()]
+    if missing:
+        return "error", f"no case {missing[0]}", binary
+    make = ["make", "--no-print-directory", "-f", str(tree / "dv/fh/fh.mk"), "BUILD=out", "FH_BUILD_JOBS=1",
+            "fh-tb-build"]
+    with open(tree / "test.log", "w") as log:
+        proc = subprocess.Popen(make, cwd=tree, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                preexec_fn=pin)
+        try:
+            proc.wait(timeout=max(1.0, limit - (time.time() - start)))
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return "error", "time-out", binary
+    if proc.returncode != 0 or not binary.exists():
+        return "error", "build failed", binary
+    for name in names:
+        case_log = out / f"{name}.log"
+        with open(case_log, "w") as log:
+            proc = subprocess.Popen([str(binary), f"+case={name}", f"+cases={cases}", *FH_RUN_ARGS], stdout=log,
+                                    stderr=subprocess.STDOUT, start_new_session=True, preexec_fn=pin)
+            try:
+                code = proc.wait(timeout=max(1.0, limit - (time.time() - start)))
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                return "error", f"{name}: time-out", binary
+        text = case_log.read_text(errors="replace")
+        with open(tree / "test.log", "a") as log:
+            log.write(f"== {name}\n{text}")
+        result, why = judge_fh_case(name, text, code)
+        if result != "survived":
+            return result, why, binary
+    return "survived", "", binary
+
+
+def run_test(tree, test, cpus, limit, cases=None):
+    unit = kind(test)
+    if unit == FH_TOP or unit in FH_SCRIPTS:
+        cpu = cpus.get()
+        start = time.time()
+        try:
+            if unit == FH_TOP:
+                result, why, _ = run_fh_top(tree, test, cases, cpu, limit, start)
+            else:
+                result, why = run_fh_unit(tree, unit, cpu, limit, start)
+        finally:
+            cpus.put(cpu)
+        return result, time.time() - start, why
+
     unit, size = test.split("/")
     out = tree / "out"
     binaries = [out / name.format(size=size) for name in BINARIES[unit]]
@@ -107,9 +237,26 @@ def run_test(tree, test, cpus, limit):
     return ("survived" if code == 0 else "killed"), seconds, ""
 
 
+def run_fh_unit(tree, unit, cpu, limit, start):
+    out = tree / "out"
+    script = tree / "dv/fh/unit" / FH_SCRIPTS[unit] / "run.sh"
+    with open(tree / "test.log", "w") as log:
+        proc = subprocess.Popen([str(script), str(out)], stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                preexec_fn=lambda: os.sched_setaffinity(0, {cpu}))
+        try:
+            code = proc.wait(timeout=max(1.0, limit - (time.time() - start)))
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return "error", "time-out"
+    if not (out / "obj/tb").exists():
+        return "error", "build failed"
+    return judge_fh_unit((tree / "test.log").read_text(errors="replace"), code)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", type=Path, required=True)
+    parser.add_argument("--table", type=Path, action="append", required=True)
     parser.add_argument("--root", type=Path, required=True)
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--jobs", type=int, default=4)
@@ -119,13 +266,18 @@ def main():
     build = args.build.resolve()
     started = time.time()
 
-    rows = read_table(args.table)
+    rows = [row for table in args.table for row in read_table(table)]
+    if len({row["id"] for row in rows}) != len(rows):
+        sys.exit("mutants: a mutant id is used in two tables")
     if args.only:
+        unknown = set(args.only.split(",")) - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"mutants: no mutant {', '.join(sorted(unknown))} in the tables")
         rows = [row for row in rows if row["id"] in args.only.split(",")]
 
     # Every fault must hit exactly one place in the product RTL
     for row in rows:
-        count = (root / "rtl/units" / row["file"]).read_text().count(row["old"])
+        count = (root / rtl_folder(row["test"]) / row["file"]).read_text().count(row["old"])
         if count != 1 or row["old"] == row["new"]:
             sys.exit(f"mutants: {row['id']}: old text found {count} times in {row['file']}")
 
@@ -134,30 +286,35 @@ def main():
         cpus.put(cpu)
     pool = concurrent.futures.ThreadPoolExecutor(len(rows) + 16)
 
+    build.mkdir(parents=True, exist_ok=True)
+    cases = write_fh_cases(root, build) if any(kind(row["test"]) == FH_TOP for row in rows) else None
+
     # BASELINE
     def clean(test):
-        tree = build / "baseline" / test.replace("/", "_")
+        tree = build / "baseline" / (FH_TOP if kind(test) == FH_TOP else test.replace("/", "_"))
         make_tree(root, tree, {"test": test})
-        return run_test(tree, test, cpus, 1800)
+        return run_test(tree, test, cpus, 1800, cases)
 
-    tests = sorted({row["test"] for row in rows}, key=lambda test: -WEIGHTS.get(test.split("/")[0], 1))
+    named = {row["test"] for row in rows}
+    tests = sorted({baseline_key(test, named) for test in named}, key=lambda test: -WEIGHTS.get(kind(test), 1))
     baseline = {test: pool.submit(clean, test) for test in tests}
 
     # MUTANTS
     # A mutant starts once its test has passed on the unchanged RTL and gets
     # four times that run's time before it counts as a time-out.
     def one(row):
-        result, seconds, _ = baseline[row["test"]].result()
+        result, seconds, _ = baseline[baseline_key(row["test"], named)].result()
         if result != "survived":
             return "error", 0.0, "baseline failed"
         tree = build / row["id"]
         make_tree(root, tree, row)
-        return run_test(tree, row["test"], cpus, 4 * seconds + 120)
+        return run_test(tree, row["test"], cpus, 4 * seconds + 120, cases)
 
     order = sorted(rows, key=lambda row: -WEIGHTS.get(row["test"].split("/")[0], 1))
     futures = {row["id"]: pool.submit(one, row) for row in order}
 
     failed = []
+    width = max([15] + [len(test) for test in named])
     for test in tests:
         result, seconds, why = baseline[test].result()
         print(f"baseline {test:<15} {'pass' if result == 'survived' else 'FAIL'} {seconds:5.0f} s {why}",
@@ -174,7 +331,7 @@ def main():
             accepted = result != "error" and (result == "killed") == (row["disposition"] == "kill")
             bad += not accepted
             mark = "" if row["disposition"] == "kill" else f"({row['disposition']}) "
-            print(f"{row['id']:<20} {result:<8} {row['test']:<15} {seconds:5.0f} s {mark}{why}", flush=True)
+            print(f"{row['id']:<20} {result:<8} {row['test']:<{width}} {seconds:5.0f} s {mark}{why}", flush=True)
             results.write(f"{row['id']}\t{result}\t{row['test']}\t{seconds:.0f}\t{why}\n")
 
     summary = ", ".join(f"{counts.get(key, 0)} {key}" for key in ("killed", "survived", "error"))

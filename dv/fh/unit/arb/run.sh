@@ -19,7 +19,8 @@ done
 
 # BUILD
 if ! verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-    -Wno-fatal --build-jobs 2 -Mdir "$build/obj" --top-module tb_fh_arb -o tb \
+    --timescale 1ns/1ps --build-jobs 2 -Mdir "$build/obj" --top-module tb_fh_arb -o tb \
+    "$here/tb_fh_arb.vlt" \
     -y "$root/rtl/common" "$root/rtl/fh/qlb_fh_pkg.sv" \
     $units "$here/tb_fh_arb.sv" >"$build/build.log" 2>&1; then
   tail -20 "$build/build.log"
@@ -42,18 +43,25 @@ for entry in $cases; do
   offset=${entry##*:}
   tag=${name}_${offset}
   if ! python3 "$here/gen_arb.py" "$name" $((seed + offset)) "$build/$tag.txt"; then
-    echo "$tag FAIL (generator)"
+    echo "$tag ERROR (generator)"
     failed=$((failed + 1))
     continue
   fi
   timeout 600 "$build/obj/tb" +case="$build/$tag.txt" +verilator+rand+reset+2 \
     +verilator+seed+$((seed + offset)) >"$build/$tag.log" 2>&1
   status=$?
+  # A run with no verdict of its own, such as a time-out or a crash, is an error and not a failure
   if [ $status -eq 0 ] && grep -q '^RESULT pass' "$build/$tag.log"; then
     echo "$tag PASS $(grep '^RESULT' "$build/$tag.log" | cut -d' ' -f5-)"
     passed=$((passed + 1))
   else
-    echo "$tag FAIL (exit $status)"
+    if [ $status -eq 124 ]; then
+      echo "$tag ERROR (wall-clock time-out)"
+    elif grep -q -E '^RESULT fail|Assertion failed' "$build/$tag.log"; then
+      echo "$tag FAIL (exit $status)"
+    else
+      echo "$tag ERROR (exit $status, no result)"
+    fi
     grep -m 5 -E 'ERROR|RESULT|Assertion|%Error' "$build/$tag.log" | sed 's/^/  /'
     failed=$((failed + 1))
   fi

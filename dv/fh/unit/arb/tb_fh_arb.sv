@@ -1,4 +1,3 @@
-`timescale 1ns / 1ps
 module tb_fh_arb;
   import qlb_fh_pkg::*;
 
@@ -7,9 +6,13 @@ module tb_fh_arb;
   localparam int HISTORY = 4;
 
   // CLOCK AND RESET
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  always #1 clk = !clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
 
   // DUT
   logic                         flush;
@@ -49,27 +52,27 @@ module tb_fh_arb;
   logic                         count_recovered;
 
   qlb_fh_arb u_arb (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_flush     (flush),
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_flush      (flush),
       .i_new_session(new_session),
-      .i_head_valid(head_valid),
-      .i_head      (head),
-      .o_head_pop  (head_pop),
-      .o_head_take (head_take),
-      .o_take_valid(take_valid),
-      .o_take      (take),
-      .i_take_ready(take_ready),
-      .o_dup       (dup),
-      .o_based     (based),
-      .o_next      (next_seq),
-      .o_moved     (moved),
-      .o_stuck     (stuck),
-      .o_both_ahead(both_ahead),
-      .o_gap_end   (gap_end),
-      .i_lose      (lose),
-      .o_lost      (lost),
-      .o_lost_range(lost_range)
+      .i_head_valid (head_valid),
+      .i_head       (head),
+      .o_head_pop   (head_pop),
+      .o_head_take  (head_take),
+      .o_take_valid (take_valid),
+      .o_take       (take),
+      .i_take_ready (take_ready),
+      .o_dup        (dup),
+      .o_based      (based),
+      .o_next       (next_seq),
+      .o_moved      (moved),
+      .o_stuck      (stuck),
+      .o_both_ahead (both_ahead),
+      .o_gap_end    (gap_end),
+      .i_lose       (lose),
+      .o_lost       (lost),
+      .o_lost_range (lost_range)
   );
 
   qlb_fh_recover u_recover (
@@ -142,11 +145,11 @@ module tb_fh_arb;
   longint expect_total[string];
   seq_t final_next;
   int end_cycle = 0;
-  int exact = 1;
+  bit exact = 1'b1;
   int replay_msgs = 8;
 
   int errors = 0;
-  int cycle = 0;
+  int cycle;
 
   function automatic void fail(string text);
     errors++;
@@ -175,7 +178,9 @@ module tb_fh_arb;
           settings.push_back('{arrival, name, value});
         end
         "P": begin
-          if ($sscanf(line, "P %d %d %d %d %d", line_no, arrival, seq, count, len) != 5)
+          if ($sscanf(
+                  line, "P %d %d %d %d %d", line_no, arrival, seq, count, len
+              ) != 5 || line_no < 0 || line_no >= NUM_LINES)
             $fatal(1, "bad line %s", line);
           feed[line_no].push_back('{arrival, seq, count, len});
         end
@@ -230,7 +235,7 @@ module tb_fh_arb;
       "take_ready": take_ready_pct = int'(s.value);
       "req_ready": req_ready_pct = int'(s.value);
       "drain": drain_pct = int'(s.value);
-      "exact": exact = int'(s.value);
+      "exact": exact = s.value != 0;
       "replay_msgs": replay_msgs = int'(s.value);
       default: $fatal(1, "unknown setting %s", s.name);
     endcase
@@ -251,7 +256,7 @@ module tb_fh_arb;
   function automatic void store(int line, packet_t p);
     stored_t s;
     int words = (p.len + 7) / 8;
-    int ring = line == LINE_R ? REPLAY_WORDS : LINE_WORDS;
+    int ring = line == int'(LINE_R) ? REPLAY_WORDS : LINE_WORDS;
     s.head.seq = p.seq;
     s.head.seq_end = p.seq + seq_t'(p.count);
     s.head.count = count_t'(p.count);
@@ -300,7 +305,7 @@ module tb_fh_arb;
   endfunction
 
   // READER QUEUE
-  int queue_fill = 0;
+  int queue_fill;
 
   // REFERENCE MODEL
   typedef struct {
@@ -326,24 +331,24 @@ module tb_fh_arb;
     head_t [NUM_LINES-1:0] head;
   } heads_t;
 
-  bit        model_based = 1'b0;
-  seq_t      model_next = '0;
-  bit        old_based = 1'b0;
-  seq_t      old_next = '0;
-  bit        keep_floor = 1'b0;  // no SESSION_HI write since the old N was set
-  range_t    resync_early       [        $];  // a baseline loss reported before its baseline pop
-  range_t    resync_due         [        $];
-  take_exp_t takes_due          [        $];
-  range_t    covered            [        $];
-  int        last_move = 0;
-  int        last_flush = -100;
-  int        last_loss = -100;
-  int        dup_model          [NUM_LINES];
-  int        dup_seen           [NUM_LINES];
+  bit model_based = 1'b0;
+  seq_t model_next = '0;
+  bit old_based = 1'b0;
+  seq_t old_next = '0;
+  bit keep_floor = 1'b0;  // no SESSION_HI write since the old N was set
+  range_t resync_early[$];  // a baseline loss reported before its baseline pop
+  range_t resync_due[$];
+  take_exp_t takes_due[$];
+  range_t covered[$];
+  int last_move = 0;
+  int last_flush = -100;
+  int last_loss = -100;
+  int dup_model[NUM_LINES];
+  int dup_seen[NUM_LINES];
   int lost_msgs = 0, gaps_lost = 0, guard_losses = 0, resync_losses = 0;
   int retries_model = 0, recovered_model = 0;
-  int lose_takes = 0;  // takes made while a loss is requested
-  int pulses_request = 0, pulses_retry = 0, pulses_recovered = 0, request_beats = 0;
+  int lose_takes;  // takes made while a loss is requested
+  int pulses_request, pulses_retry, pulses_recovered, request_beats;
   int listed_index = 0, listed_loss_index = 0;
   heads_t history               [HISTORY];
 
@@ -370,7 +375,8 @@ module tb_fh_arb;
   endfunction
 
   function automatic bit any_take(heads_t h, seq_t n);
-    return can_take(h, LINE_A, n) || can_take(h, LINE_B, n) || can_take(h, LINE_R, n);
+    return can_take(h, int'(LINE_A), n) || can_take(h, int'(LINE_B), n) ||
+        can_take(h, int'(LINE_R), n);
   endfunction
 
   function automatic bit is_ahead(heads_t h, int line, seq_t n);
@@ -429,7 +435,7 @@ module tb_fh_arb;
     if (range.first != model_next)
       fail($sformatf("loss from %0d while N is %0d", range.first, model_next));
     for (int i = 0; i < HISTORY; i++) begin
-      for (int line = LINE_A; line <= LINE_B; line++) begin
+      for (int line = int'(LINE_A); line <= int'(LINE_B); line++) begin
         if (is_ahead(
                 history[i], line, model_next
             ) && history[i].head[line].seq - model_next == range.count)
@@ -527,7 +533,7 @@ module tb_fh_arb;
       if (head_take[line] && !head_pop[line]) fail($sformatf("take without pop on line %0d", line));
       if (head_pop[line] && !now.valid[line])
         fail($sformatf("pop of an empty head on line %0d", line));
-      takes += int'(head_take[line] & head_pop[line]);
+      if (head_take[line] && head_pop[line]) takes++;
     end
     if (takes > 1) fail("more than one take in a decision");
 
@@ -641,8 +647,8 @@ module tb_fh_arb;
 
   // Gap rules, stepped once a cycle
   function automatic void model_gap(heads_t now, seq_t next_before, bit moved_now);
-    bit   ahead_a = is_ahead(now, LINE_A, next_before);
-    bit   ahead_b = is_ahead(now, LINE_B, next_before);
+    bit   ahead_a = is_ahead(now, int'(LINE_A), next_before);
+    bit   ahead_b = is_ahead(now, int'(LINE_B), next_before);
     bit   take_now = any_take(now, next_before);
     bit   stuck_now = model_based && !take_now && (ahead_a || ahead_b);
     seq_t limit = '1;
@@ -743,7 +749,7 @@ module tb_fh_arb;
     for (int line = 0; line < NUM_LINES; line++) begin
       if (!now.valid[line] || !history[1].valid[line]) continue;
       if (now.head[line] != history[1].head[line]) continue;
-      if (!model_based) work |= line == LINE_R || take_ready && !take_valid;
+      if (!model_based) work |= line == int'(LINE_R) || take_ready && !take_valid;
       else if (now.head[line].seq_end <= model_next) work = 1'b1;
       else if (can_take(now, line, model_next) && take_ready && !take_valid) work = 1'b1;
     end
@@ -763,8 +769,10 @@ module tb_fh_arb;
       if (exact) begin
         if (!gap) fail("gap confirmed while the model has none");
         else if (!both_seen && cycle - wait_start < int'(arb_wait) - SLACK)
-          fail($sformatf("gap confirmed %0d cycles after it opened or last had a head to take",
-                         cycle - wait_start));
+          fail($sformatf(
+               "gap confirmed %0d cycles after it opened or last had a head to take",
+               cycle - wait_start
+               ));
       end
     end
     last_confirmed = gap_confirmed;
@@ -897,12 +905,12 @@ module tb_fh_arb;
       );
 
   // CYCLE
-  int   next_setting = 0;
-  int   next_flush = 0;
-  int   stable_since = 0;
-  seq_t last_model_next = '0;
-  bit   last_model_based = 1'b0;
-  bit   settle_reported = 1'b0;
+  int   next_setting;
+  int   next_flush;
+  int   stable_since;
+  seq_t last_model_next;
+  bit   last_model_based;
+  bit   settle_reported;
 
   always @(posedge clk) begin
     heads_t now;
@@ -928,8 +936,9 @@ module tb_fh_arb;
         // One report for each stretch of mismatch
         if (based !== model_based || model_based && next_seq !== model_next) begin
           if (!settle_reported)
-            fail($sformatf("o_based %b o_next %0d, model %b N %0d", based, next_seq, model_based,
-                           model_next));
+            fail($sformatf(
+                 "o_based %b o_next %0d, model %b N %0d", based, next_seq, model_based, model_next
+                 ));
           settle_reported = 1'b1;
         end else settle_reported = 1'b0;
       end
@@ -996,7 +1005,7 @@ module tb_fh_arb;
       head[line] <= stored[line].size() != 0 ? stored[line][0].head
                     : head_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     end
-    for (int line = LINE_A; line <= LINE_B; line++) begin
+    for (int line = int'(LINE_A); line <= int'(LINE_B); line++) begin
       automatic int words = 0;
       foreach (stored[line][i]) words += stored[line][i].words;
       held_words[line] <= held_t'(words);
@@ -1009,6 +1018,19 @@ module tb_fh_arb;
   // MAIN
   initial begin
     string path;
+    cycle = 0;
+    queue_fill = 0;
+    lose_takes = 0;
+    pulses_request = 0;
+    pulses_retry = 0;
+    pulses_recovered = 0;
+    request_beats = 0;
+    next_setting = 0;
+    next_flush = 0;
+    stable_since = 0;
+    last_model_next = '0;
+    last_model_based = 1'b0;
+    settle_reported = 1'b0;
     if (!$value$plusargs("case=%s", path)) $fatal(1, "no +case");
     load(path);
     for (int line = 0; line < NUM_LINES; line++) begin
@@ -1092,14 +1114,17 @@ module tb_fh_arb;
     check_total("resync_losses", resync_losses);
     check_total("gaps_lost", gaps_lost);
     if (expect_total.exists("lose_takes_min") && lose_takes < int'(expect_total["lose_takes_min"]))
-      fail($sformatf("%0d takes met a loss request, expected at least %0d", lose_takes,
-                     expect_total["lose_takes_min"]));
+      fail($sformatf(
+           "%0d takes met a loss request, expected at least %0d",
+           lose_takes,
+           expect_total["lose_takes_min"]
+           ));
 
     check_tiling();
     $display(
         "RESULT %s errors %0d cycles %0d requests %0d retries %0d lost %0d gaps %0d met %0d dup %0d/%0d/%0d",
-        errors == 0 ? "pass" : "fail", errors, cycle, request_beats, pulses_retry, lost_msgs, gaps_lost,
-        lose_takes, dup_model[0], dup_model[1], dup_model[2]);
+        errors == 0 ? "pass" : "fail", errors, cycle, request_beats, pulses_retry, lost_msgs,
+        gaps_lost, lose_takes, dup_model[0], dup_model[1], dup_model[2]);
   endfunction
 
 endmodule

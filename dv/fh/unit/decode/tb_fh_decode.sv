@@ -1,13 +1,16 @@
-`timescale 1ns / 1ps
 module tb_fh_decode;
   import qlb_fh_pkg::*;
 
   localparam int MAX_CYCLES = 2_000_000;
 
   // CLOCK AND RESET
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n = 1'b0;
-  always #1 clk = !clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
 
   // DUT
   logic                   chunk_valid = 1'b0;
@@ -17,7 +20,7 @@ module tb_fh_decode;
   seq_t                   event_base = '0;
   seq_t                   event_seq;
   logic                   ev_tvalid;
-  logic                   ev_tready = 1'b0;
+  logic                   ev_tready;
   logic   [EV_DATA_W-1:0] ev_tdata;
   logic   [EV_USER_W-1:0] ev_tuser;
   feed_t                  ev_tid;
@@ -98,7 +101,9 @@ module tb_fh_decode;
         end
         "C": begin
           n = $sscanf(line, "C %d %d %d %d %d %d %h", sop, eop, skip, first, count, bytes, data);
-          if (n != 7) $fatal(1, "bad line %s", line);
+          if (n != 7 || !(sop inside {0, 1}) || !(eop inside {0, 1}) || !(skip inside {0, 1})
+              || count < 0 || count >= 2 ** COUNT_W || bytes < 0 || bytes > CHUNK_BYTES)
+            $fatal(1, "bad line %s", line);
           step.chunk.data  = data;
           step.chunk.bytes = chunk_bytes_t'(bytes);
           step.chunk.sop   = 1'(sop);
@@ -132,7 +137,9 @@ module tb_fh_decode;
           steps.push_back(step);
         end
         "V": begin
-          if ($sscanf(line, "V %h %h %d", ev.tdata, ev.tuser, tid) != 3)
+          if ($sscanf(
+                  line, "V %h %h %d", ev.tdata, ev.tuser, tid
+              ) != 3 || tid < 0 || tid >= 2 ** FEED_W)
             $fatal(1, "bad line %s", line);
           ev.tid = feed_t'(tid);
           expected.push_back(ev);
@@ -149,9 +156,10 @@ module tb_fh_decode;
   endtask
 
   // CREDITS
-  int credits = CHUNK_CREDITS;
+  int credits;
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) credits <= CHUNK_CREDITS;
+    else begin
       if (chunk_credit === 1'bx) fail("o_chunk_credit is X");
       credits <= credits + int'(chunk_credit === 1'b1) - int'(chunk_valid);
       if (chunk_valid && credits + int'(chunk_credit === 1'b1) < 1)
@@ -162,14 +170,14 @@ module tb_fh_decode;
   end
 
   // CONSUMER
-  int received = 0;
-  int cycle = 0;
+  int received;
+  int cycle;
   bit measuring = 1'b0;
   bit holding = 1'b0;  // o_ev held off while FEED changes
-  int measure_first = -1, measure_last = -1, measure_from = 0, measure_to = 0;
-  int pulses_event = 0, pulses_skipped = 0, pulses_unknown = 0;
+  int measure_first, measure_last, measure_from = 0, measure_to = 0;
+  int pulses_event, pulses_skipped, pulses_unknown;
   bit   started = 1'b0;
-  seq_t last_event_seq = '0;
+  seq_t last_event_seq;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -194,11 +202,20 @@ module tb_fh_decode;
       );
 
   always @(negedge clk) begin
-    if (rst_n) ev_tready <= !holding && (measuring || ($urandom_range(99) < ready_pct));
+    if (!rst_n) ev_tready <= 1'b0;
+    else ev_tready <= !holding && (measuring || ($urandom_range(99) < ready_pct));
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      received       <= 0;
+      measure_first  <= -1;
+      measure_last   <= -1;
+      pulses_event   <= 0;
+      pulses_skipped <= 0;
+      pulses_unknown <= 0;
+      last_event_seq <= '0;
+    end else begin
       if ($isunknown({ev_tvalid, count_event, count_skipped, count_unknown}))
         fail("control output is X");
       pulses_event   <= pulses_event + int'(count_event === 1'b1);
@@ -326,6 +343,7 @@ module tb_fh_decode;
   initial begin
     string path;
     int limit;
+    cycle = 0;
     if (!$value$plusargs("case=%s", path)) $fatal(1, "no +case");
     load(path);
     repeat (8) @(posedge clk);
@@ -345,7 +363,8 @@ module tb_fh_decode;
     repeat (64) @(posedge clk);
     if (received != expected.size())
       fail($sformatf("%0d events out of %0d", received, expected.size()));
-    if (credits != CHUNK_CREDITS) fail($sformatf("%0d credits back out of %0d", credits, CHUNK_CREDITS));
+    if (credits != CHUNK_CREDITS)
+      fail($sformatf("%0d credits back out of %0d", credits, CHUNK_CREDITS));
     if (pulses_event != exp_events)
       fail($sformatf("%0d event pulses, expected %0d", pulses_event, exp_events));
     if (pulses_skipped != exp_skipped)
