@@ -13,14 +13,15 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
-# The coverage build is the testbench with line and branch counters added, so
-# CI takes its run of every case as the test run and builds the testbench only
-# once. The goals are listed longest chain first. The top-level result goes
-# last so that its closing line ends the output, and it is printed even when
-# an earlier step failed.
+# The coverage builds are the testbenches with line and branch counters added,
+# so CI takes their run of every case as the test run of each block and builds
+# each testbench only once. The goals are listed longest chain first. The
+# top-level results go last so that qlb_top's closing line ends the output, and
+# they are printed even when an earlier step failed.
 ci:
 	status=0; \
-	$(MAKE) -k coverage mutants unit-order_table formal unit lint elab fh-test fh-sys || status=1; \
+	$(MAKE) -k coverage mutants unit-order_table formal unit lint elab fh-sys || status=1; \
+	$(MAKE) --no-print-directory fh-cov-test || status=1; \
 	$(MAKE) --no-print-directory cov-test || status=1; \
 	exit $$status
 
