@@ -264,10 +264,11 @@ been delivered or declared lost is a duplicate.
 
 Within these rules a gap is confirmed within ARB_WAIT + 16 cycles of opening
 or of the last move of N, and while a gap is confirmed no more than
-(REQ_RETRIES + 1) x REQ_TIMEOUT + 16 cycles pass without N moving or the gap
-being declared lost, while ``i_req_tready`` is high. A gap on one line can
-therefore wait up to ARB_WAIT + (REQ_RETRIES + 1) x REQ_TIMEOUT + 32 cycles in
-all.
+(REQ_RETRIES + 1) x max(REQ_TIMEOUT, 1) + 16 cycles pass without N moving or
+the gap being declared lost, while ``i_req_tready`` is high. A gap on one line
+can therefore wait up to ARB_WAIT + (REQ_RETRIES + 1) x max(REQ_TIMEOUT, 1) +
+32 cycles in all. A REQ_TIMEOUT of 0 acts as 1, because every timeout takes at
+least one cycle.
 
 Events
 ------
@@ -371,7 +372,8 @@ Offset     Name              Access  Reset       Fields
 0x034      EVENT_SEQ_HI      RO      0x00000000  next event sequence [63:32]
 0x038      ARB_WAIT          RW      0x00001000  [23:0] cycles before a gap on one line is
                                                  confirmed
-0x03C      REQ_TIMEOUT       RW      0x00010000  [23:0] cycles without progress before a retry
+0x03C      REQ_TIMEOUT       RW      0x00010000  [23:0] cycles without progress before a retry,
+                                                 0 acts as 1
 0x040      REQ_RETRIES       RW      0x00000003  [7:0] retries
 0x044      REQ_MAX           RW      0x00000100  [15:0] messages a request, a write of 0 stores 1
 0x048      HIGH_WATER        RW      0x00001800  [15:0] words held behind a gap on A or B

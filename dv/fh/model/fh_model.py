@@ -696,7 +696,8 @@ class FeedHandler:
             return low + self.arb_wait, high + self.arb_wait
         if self.req_active:
             high = max(self.timer_start, self.last_move)
-            return min(self.timer_alt, high) + self.req_timeout, high + self.req_timeout
+            timeout = max(self.req_timeout, 1)  # a timeout of 0 acts as 1
+            return min(self.timer_alt, high) + timeout, high + timeout
         return None
 
     def deadline(self):

@@ -264,6 +264,7 @@ module qlb_fh_tb_measure (
     arb_wait = longint'(written(REG_ARB_WAIT, 64'h1000, 32'h00ff_ffff));
     timeout  = longint'(written(REG_REQ_TIMEOUT, 64'h1_0000, 32'h00ff_ffff));
     retries  = longint'(written(REG_REQ_RETRIES, 64'h3, 32'h0000_00ff));
+    if (timeout == 0) timeout = 1;  // a timeout of 0 acts as 1
 
     if (knobs["measure_latency"] != 0) begin
       check("latency", latency_worst, LATENCY_TARGET, latency_samples);
