@@ -2,8 +2,10 @@
 # The block is past 260,000 cells even at the reduced size, so the stock flow
 # lays it out unit by unit from syn/pnr/config.mk, each unit as its own top
 # with the block's SDC. PNR_UNITS picks the units, largest RAM count first.
-PNR_UNITS  ?= qlb_ladder qlb_delta qlb_best qlb_sched qlb_ingress qlb_cfg qlb_mid_log qlb_order_table
-PNR_RAM_UNITS := qlb_ladder qlb_delta qlb_best qlb_sched qlb_order_table
+# The feed handler is laid out whole, from the same config and SDC.
+PNR_UNITS  ?= qlb_ladder qlb_delta qlb_best qlb_sched qlb_ingress qlb_cfg qlb_mid_log qlb_order_table \
+              qlb_fh_top
+PNR_RAM_UNITS := qlb_ladder qlb_delta qlb_best qlb_sched qlb_order_table qlb_fh_top
 # Four cores keep a run beside the other builds of the 8-core machine
 PNR_CORES  ?= 4
 PNR_HOME   := $(abspath $(BUILD)/pnr)
