@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 9
+cover: mode cover
+cover: depth 22
+
+[engines]
+prove: abc bmc3
+cover: smtbmc yices
+
+# The event fields do not act on the sequence, so they are cut to free values
+[script]
+read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb_fh.f qlb_fv_fh_evseq.sv qlb_fv_fh_dec_harness.sv --top qlb_fv_fh_dec_harness
+prep -top qlb_fv_fh_dec_harness
+cutpoint w:u_decode.order_id w:u_decode.price w:u_decode.qty w:u_decode.instr w:u_decode.side
+opt_clean
+
+[files]
+rtl ../rtl
+qlb_fv_fh_evseq.sv
+qlb_fv_fh_dec_harness.sv
