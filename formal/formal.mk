@@ -19,5 +19,5 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@log=$(abspath $(FORMAL_BUILD))/$*.log; \
 	if (cd $(FORMAL_DIR) && $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby) > $$log 2>&1; then \
-	  grep -E '\] DONE \(' $$log | sed -e 's/^SBY [0-9:]* \[.*\/formal\//formal: /' -e 's/\] DONE/ DONE/'; \
+	  grep -E '\] DONE \(' $$log | sed -e 's/^SBY *[0-9:]* \[.*\/formal\//formal: /' -e 's/\] DONE/ DONE/'; \
 	else tail -30 $$log; echo "formal: $* FAILED, full log in $$log"; exit 1; fi
