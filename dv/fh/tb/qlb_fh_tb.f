@@ -8,4 +8,5 @@ qlb_fh_tb_assert.sv
 qlb_fh_tb_measure.sv
 qlb_fh_tb.sv
 qlb_fh_tb_cover.sv
+-y ../../../formal qlb_fh_tb_bind_arb.sv
 -y ../../../formal qlb_fh_tb_bind_line.sv
