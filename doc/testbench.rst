@@ -761,6 +761,10 @@ one line per mutant and a closing line, and writes ``build/mutants/results.tsv``
 It fails when a mutant is not killed, unless the mutant is waived and survived.
 At most two mutants may be waived, each with its reason in the table.
 
+``make mutants`` also runs the feed handler's table in the same pool of jobs,
+and ``make mutants-top`` runs this table alone. The feed handler's table, its
+draw and its tests are described in the feed handler testbench note.
+
 Results
 ~~~~~~~
 
