@@ -114,9 +114,10 @@ The ports, formats, arithmetic and registers are specified in
 The test command is `make ci`. `.ci/run` installs the Python packages, checks
 that the tools are on the path and then calls it. It runs `make lint`,
 `make elab`, the unit testbenches, `make coverage`, `make formal`,
-`make mutants` and the feed handler's `make fh-test` and `make fh-sys` side by
-side, and then `make cov-test`, whose
-`N passed, M failed` line ends the output. The coverage build is the top-level
+`make mutants` and the feed handler's `make fh-sys` side by side, and then
+`make fh-cov-test` and `make cov-test`, whose `N passed, M failed` line ends
+the output. `make coverage`, `make formal` and `make mutants` take in the feed
+handler as well (see Feed handler). The coverage build is the top-level
 testbench with the same flags, Verilator's line and branch counters and the
 test plan's cover points (`dv/tb/qlb_tb_cover.sv`) added, so every check and
 every bound formal checker runs in it. CI therefore builds the testbench once
@@ -267,7 +268,10 @@ reset).
 | make lint | also Verilator -Wall on the full and reduced feed handler and slang on it (`lint-fh-*`), and the feed handler's note, header and qlb_fh_cfg in `lint-regs` |
 | make elab | also the feed handler through Yosys with the same latch, loop and driver checks (`elab-fh`) |
 | make fh-test | the feed handler's top-level cases of `dv/tests/cases/fh`, written by the model's generator (`make fh-cases`), one case with `make fh-case CASE=<name>` |
-| make unit-fh_arb, make unit-fh_decode | the unit testbenches of the arbiter with recovery and of the decoder, each against its own model (part of `make unit`) |
+| make fh-coverage, make fh-cov-test | line and branch coverage of `rtl/fh` and the hit count of every cover point of the feed handler's test plan over every case of `dv/tests/cases/fh`, on the testbench built with Verilator's line and branch counters (part of `make coverage`), and the per-case results of that run, which CI takes as the feed handler's test run |
+| make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg | the unit testbenches of the arbiter with recovery, of the decoder and of the registers, each against its own model (part of `make unit`) |
+| make formal-fh_* | the feed handler's eight proof files at its small size (part of `make formal`), whose checkers are also bound into every top-level case |
+| make mutants-fh | the feed handler's 30 deliberate test bugs alone (`make mutants` runs them with `qlb_top`'s in one pool of jobs, `make mutants-top` runs `qlb_top`'s alone) |
 | make fh-sys | the feed handler into `qlb_top`, both at the reduced size, against both models |
 | make model | the two Murphi models of arbitration and recovery (outside CI, Debian package rumur) |
 | make synth SYN_TOP=qlb_fh_top | ASAP7 synthesis and pre-placement timing of the feed handler at full size, or of one of its units (outside CI) |
@@ -277,7 +281,11 @@ column.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| top-level cases | every case passes | 64 passed, 0 failed, none on the known-issues list | make fh-test |
+| top-level cases | every case passes | 71 passed, 0 failed, none on the known-issues list | make fh-test |
+| line and branch coverage of `rtl/fh` over every top-level case | 90% of lines and of branches | 99.6% of lines (235 of 236) and 99.4% of branches (360 of 362), with the exclusions of `dv/fh/cov/exclusions.txt` | make fh-coverage |
+| cover points of the feed handler's test plan | every point reached | 57 of 57, none listed as a known miss | make fh-coverage |
+| proofs at the small size | every task passes | 8 proof files, 16 tasks passed: order, accounting, progress and registers by induction, the rings bounded at 18 (A and B) and 20 (R) steps, the event sequence at 9 | make formal |
+| deliberate test bugs, 30 on drawn lines, each against one unit test or a list of top-level cases | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 0 survived, 0 errors, none waived, 462 s with 4 jobs | make mutants-fh |
 | both lines at one beat every cycle, output ready | no backpressure, no drop | 0 drops on A and B (dual_rate_skew0, dual_rate_skew_a_lags, dual_rate_skew_b_lags) | make fh-test |
 | identical lines at full rate with skews of 0, 700 and 3,000 cycles | every message once, in order, no request | exact against the model, no request | make fh-test (dual_rate_*) |
 | last beat of an in-order packet on an idle block to the first event's TVALID | at most 16 cycles | 14 cycles | make fh-test (latency_idle) |
@@ -287,7 +295,7 @@ column.
 | request after confirmation | within 4 cycles | 3 cycles | make fh-test (answer_late) |
 | confirmation after opening, one line, ARB_WAIT 2,000 | within ARB_WAIT + 16 | 2,000 cycles | make fh-test (gap_one_line) |
 | longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,001 cycles | make fh-test (answer_none) |
-| unit testbenches | every case passes | 33 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder) | make unit-fh_arb, make unit-fh_decode |
+| unit testbenches | every case passes | 33 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
 | feed handler into `qlb_top` with single-line losses and one lost gap | both models match, one GAP and the stale flag in `qlb_top` | 2 cases on 2 seeds passed, GAP 1 and STALE 0x3 | make fh-sys |
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
 | worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 809.9 ps (arbiter), 915.1 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers) | make synth SYN_TOP=qlb_fh_<unit> |
@@ -320,8 +328,12 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| No layout of the feed handler | yes, the plan's 450 MHz after routing at the reduced size | The feed handler is timed before placement only (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). `make pnr` does not lay it out yet. |
-| No coverage, proof or mutant run of the feed handler | no, these come with the block's closure | `make coverage`, `make formal` and `make mutants` cover `qlb_top` only. The feed handler is checked by its top-level cases, two unit testbenches, the system case and the protocol models. |
+| No layout of the feed handler | yes, the plan's 450 MHz after routing at the reduced size | The feed handler is timed before placement only (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). `make pnr-qlb_fh_top` lays it out whole but has not been run. At the reduced size it has 79,257 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), past the 40,000 cells up to which a block is laid out whole. A quarter of them are the decoder's 16-entry event FIFO in flops, and no large part shrinks with the buffer sizes (see `syn/README.rst`). |
+| Ring ownership and the event sequence are proved to a depth | no, the proofs state their depths | `fh_ring` is bounded at 18 steps, short of the 64 beats that a 64-word ring of line A or B needs to wrap, so ownership across a wrap of those rings is checked only by the same checker in simulation, on six words of every ring. The 16-word ring of R wraps within the 20 steps of `fh_ring_r`. `fh_evseq` is bounded at 9 steps, and a full event FIFO is reached only in its cover task and in simulation. abc pdr left the ring proofs undecided after 8 minutes. The ring proofs take the line check's walk and session verdicts as free, and the event sequence proof assumes the reader's chunk framing (see `formal/README.rst`). |
+| The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
+| The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
+| Rules the top-level host cannot reach | no | The top-level host writes all four byte lanes and reads the registers after the drain, a low word before its high word, so the hold of a 64-bit high word, write strobes, and a counter clear or IRQ clear meeting a count are tested only by `make unit-fh_cfg` and the `fh_regs` proof. The register unit testbench was written after the register mutants had survived the top-level cases, from the register rules of the interface note. No top-level cover point shows a register read meeting a write of the same register. Two CTRL branches with a low byte-0 strobe and line R's overflow drop, which R never makes because it lowers TREADY instead, are the coverage points left unreached. |
+| The decoder double pop is covered at its input | no | The cover point flags a packet whose last message spans two chunk ends at the decoder's chunk input, which shows that the stimulus makes the case, not the cycle in which the decoder pops twice. |
 | A packet ahead on R holds the answers behind it | no, the interface note states it | A head on R whose sequence is above N is held, so a packet sent unasked far ahead on R keeps the answers queued behind it from being taken. By the rules of the interface note, a gap below it then closes only through late copies on A or B or as a loss after the retries, and N passing the held head makes it a duplicate. |
 | A session change can count a lost range | no, the plan asks for it | After a SESSION_HI write, a new baseline above the old N counts [old N, baseline) as lost, although the new session's sequences do not continue the old ones. |
 | The pipeline model has little time margin | no | `make model` ran the pipeline model in 186 s of its 300 s limit at a load average of 7 to 10, and an earlier run under `nice` at a load average of 15 stopped the message model at the limit (see `formal/murphi/README.rst`). |
