@@ -210,9 +210,14 @@ module qlb_fh_line_check
     end
   end
 
-  // Walk and header fields need no reset, because the first beat loads them
+  // The first beat loads the walk as well, but the walk is reset too. Without
+  // it the netlist folds that load into the increment and keeps an unknown
+  // count unknown through the load in a four-state run.
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
+    if (!i_rst_n) begin
+      next_r    <= OFFSET_W'(MSG_FIRST);
+      started_r <= '0;
+    end else if (i_valid) begin
       if (o_first) begin
         next_r    <= OFFSET_W'(MSG_FIRST);
         started_r <= '0;
@@ -222,8 +227,16 @@ module qlb_fh_line_check
         end
         if (starts) begin
           started_r <= started_r + 1'b1;
-          split_high_r <= lane_byte[KEEP_W-1];
         end
+      end
+    end
+  end
+
+  // Header fields need no reset, because the first beats load them
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      if (!o_first && starts) begin
+        split_high_r <= lane_byte[KEEP_W-1];
       end
       if (beat_r == BEAT_W'(SEQ_BEAT)) begin
         seq_r <= swap_bytes(i_beat.data);
