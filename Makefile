@@ -140,6 +140,7 @@ fh-sys:
 
 include dv/tb/tb.mk
 include dv/xcheck/xcheck.mk
+include dv/fh/xcheck/fh_xcheck.mk
 include cov/coverage.mk
 include formal/formal.mk
 include syn/syn.mk

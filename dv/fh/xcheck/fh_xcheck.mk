@@ -1,0 +1,206 @@
+# FEED HANDLER NETLIST AND FOUR-STATE RUNS
+FX_DIR       := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+FX_ROOT      := $(abspath $(FX_DIR)/../../..)
+FX_BUILD     := $(FX_ROOT)/build/fh_reduced
+FX_CASES     := $(FX_BUILD)/cases
+FX_JOBS      ?= 2
+FX_SEED      ?= 1
+FX_VERILATOR ?= $(or $(VERILATOR),verilator)
+FX_YOSYS     ?= $(or $(YOSYS),yosys)
+FX_PYTHON    ?= $(or $(PYTHON),python3)
+FX_IVERILOG  ?= iverilog
+FX_VVP       ?= vvp
+
+# The Verilator case is one of the block generator's, written again at the
+# reduced size. The four-state case is the generator's own.
+FH_GL_CASE   ?= loss_both_recover
+FX_XCASE     := xcheck_basic
+
+FX_MODEL     := $(wildcard $(FX_ROOT)/dv/fh/model/*.py) $(FX_DIR)/gen_fh_xcheck_cases.py
+FX_RTL       := $(wildcard $(FX_ROOT)/rtl/fh/*.sv $(FX_ROOT)/rtl/common/*.sv $(FX_ROOT)/rtl/asap7/*.sv) \
+                $(FX_ROOT)/rtl/qlb_fh.f
+# The cover points and the bound formal checkers reach nets inside the RTL that
+# a netlist does not keep, so both Verilator builds leave them out and differ
+# only in the design.
+FX_TB_LIST   := $(addprefix $(FX_ROOT)/dv/fh/tb/,$(filter-out qlb_fh_tb_cover.sv qlb_fh_tb_bind_%.sv,\
+                $(filter %.sv,$(shell cat $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.f))))
+FX_TB        := $(FX_TB_LIST) $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.f $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.vlt \
+                $(FX_DIR)/qlb_fh_gl_beats.sv
+FX_XTB       := $(FX_DIR)/qlb_fh_xcheck_tb.sv
+FX_MACRO     := $(FX_ROOT)/dv/asap7/fakeregfile_128x64.sv
+FX_SIMLIB     = $(shell $(FX_YOSYS)-config --datdir)/simlib.v
+FX_CHECK     := $(FX_PYTHON) $(FX_DIR)/check_fh_beats.py
+
+# Both simulators take the platform's cell models as they are
+FX_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+FX_GL_CELLS   = $(wildcard $(FX_CELLS)/*RVT*.v) $(FX_CELLS)/empty.v
+
+FX_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(FX_SEED)
+FX_VFLAGS     = $(FH_VFLAGS) -DQLB_REDUCED
+
+.PHONY: fh-reduced-cases fh-gl-synth fh-gl-build fh-gl-test fh-xcheck-rtl fh-xcheck-gl fh-xcheck-fault
+
+# CASES
+fh-reduced-cases: $(FX_CASES)/done
+
+$(FX_CASES)/done: $(FX_MODEL)
+	mkdir -p $(FX_CASES)
+	$(FX_PYTHON) $(FX_DIR)/gen_fh_xcheck_cases.py --out $(FX_CASES) --case $(FH_GL_CASE) > $(FX_CASES)/gen.log 2>&1 \
+	  || { cat $(FX_CASES)/gen.log; echo "fh-reduced-cases: the generator failed"; exit 1; }
+	@sed 's/^/fh-reduced-cases: /' $(FX_CASES)/gen.log
+	touch $@
+
+# NETLIST
+# The stock flow's synthesis of the feed handler with the block's own
+# configuration at the reduced size
+FX_SYNTH     := $(FX_BUILD)/synth
+FX_SYNTH_NETLIST := $(FX_SYNTH)/results/asap7/qlb_fh_top/base/1_2_yosys.v
+FH_GL_NETLIST ?= $(FX_SYNTH_NETLIST)
+
+fh-gl-synth: $(FX_SYNTH_NETLIST)
+
+$(FX_SYNTH_NETLIST): $(FX_RTL) $(FX_ROOT)/syn/config.mk $(FX_ROOT)/syn/constraints.sdc
+	@test -n "$(FLOW_HOME)" || { echo "fh-gl-synth: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(FX_SYNTH)
+	env TMPDIR=/tmp $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(FX_ROOT)/syn/config.mk WORK_HOME=$(FX_SYNTH) NUM_CORES=$(FX_JOBS) \
+	  DESIGN_NAME=qlb_fh_top DESIGN_NICKNAME=qlb_fh_top \
+	  VERILOG_DEFINES="-DQLB_ASAP7 -DQLB_REDUCED" $@ > $(FX_SYNTH)/flow.log 2>&1 \
+	  || { tail -30 $(FX_SYNTH)/flow.log; echo "fh-gl-synth: failed"; exit 1; }
+	@awk '/=== design hierarchy ===/ {top = 1} top && / cells$$/ && !cells {cells = $$1} \
+	  top && /fakeregfile_128x64/ {macros = $$1} \
+	  END {printf "fh-gl-synth: %d cells, %d macros\n", cells, macros}' \
+	  $(FX_SYNTH)/reports/asap7/qlb_fh_top/base/synth_stat.txt
+
+# VERILATOR ON THE NETLIST AND THE RTL
+# The testbench is the block's own at the reduced size, with a beat recorder
+# bound into it. The cell models' specify blocks are reported while parsing,
+# before the waiver file applies, so that warning is turned off on the command line.
+FX_TB_FILES   = $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.vlt $(FX_TB_LIST) $(FX_DIR)/qlb_fh_gl_beats.sv
+
+$(FX_BUILD)/rtl_tb/obj/Vqlb_fh_tb: $(FX_TB) $(FX_RTL)
+	mkdir -p $(FX_BUILD)/rtl_tb
+	$(FX_VERILATOR) $(FX_VFLAGS) -Mdir $(@D) -o Vqlb_fh_tb -F $(FX_ROOT)/rtl/qlb_fh.f $(FX_TB_FILES) \
+	  > $(FX_BUILD)/rtl_tb/build.log 2>&1 || { tail -40 $(FX_BUILD)/rtl_tb/build.log; exit 1; }
+
+fh-gl-build: $(FX_BUILD)/gl_tb/obj/Vqlb_fh_tb
+
+$(FX_BUILD)/gl_tb/obj/Vqlb_fh_tb: $(FX_TB) $(FH_GL_NETLIST) $(FX_MACRO) $(FX_ROOT)/rtl/fh/qlb_fh_pkg.sv \
+                                  $(FX_ROOT)/dv/xcheck/gl.vlt
+	@test -n "$(FLOW_HOME)" || { echo "fh-gl-build: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(FX_BUILD)/gl_tb
+	$(FX_VERILATOR) $(FX_VFLAGS) -Wno-SPECIFYIGN -Mdir $(@D) -o Vqlb_fh_tb $(FX_ROOT)/dv/xcheck/gl.vlt \
+	  $(FX_ROOT)/rtl/fh/qlb_fh_pkg.sv $(FX_GL_CELLS) $(FX_MACRO) $(FH_GL_NETLIST) $(FX_TB_FILES) \
+	  > $(FX_BUILD)/gl_tb/build.log 2>&1 || { tail -40 $(FX_BUILD)/gl_tb/build.log; exit 1; }
+
+# Each run passes only on its own result line. Both runs are made and judged
+# before the beat files are compared, so a differing run shows its first beat.
+FX_GL_TAG     = $(FH_GL_CASE)_seed$(FX_SEED)
+FX_TB_RUN     = $(1) +case=$(FH_GL_CASE) +cases=$(FX_CASES) +beats=$(2).beats $(FX_RUN_ARGS) > $(2).log 2>&1; \
+	if grep -q '^RESULT PASS $(FH_GL_CASE)$$' $(2).log && ! grep -q '^FAIL\|%Error' $(2).log; then \
+	  echo "fh-gl-test: $(3) pass, $$(grep -m1 '^cycles' $(2).log)"; \
+	else grep -m3 -A2 '^FAIL\|%Error' $(2).log | sed 's/^/fh-gl-test: /'; \
+	  echo "fh-gl-test: $(3) FAILED, full log in $(2).log"; status=1; fi
+
+fh-gl-test: $(FX_BUILD)/gl_tb/obj/Vqlb_fh_tb $(FX_BUILD)/rtl_tb/obj/Vqlb_fh_tb $(FX_CASES)/done
+	@mkdir -p $(FX_BUILD)/gl_tb/logs
+	@status=0; \
+	$(call FX_TB_RUN,$(FX_BUILD)/rtl_tb/obj/Vqlb_fh_tb,$(FX_BUILD)/gl_tb/logs/rtl_$(FX_GL_TAG),RTL); \
+	$(call FX_TB_RUN,$(FX_BUILD)/gl_tb/obj/Vqlb_fh_tb,$(FX_BUILD)/gl_tb/logs/gl_$(FX_GL_TAG),netlist); \
+	$(call FX_SCRIPT,same $(FX_BUILD)/gl_tb/logs/rtl_$(FX_GL_TAG).beats $(FX_BUILD)/gl_tb/logs/gl_$(FX_GL_TAG).beats,$(FX_BUILD)/gl_tb/logs/same_$(FX_GL_TAG).txt,fh-gl-test) \
+	  || status=1; \
+	exit $$status
+
+# FOUR-STATE RESET CHECK
+# Icarus does not parse the RTL, so the RTL run takes the design as Yosys
+# elaborates it, with processes turned into cells and nothing optimized.
+# Assertions are left out because Yosys does not read them all.
+FX_RUN        := $(FX_BUILD)/xcheck
+FX_XTAG       := $(FX_XCASE)
+FX_RTL_LOG    := $(FX_RUN)/rtl_$(FX_XTAG).log
+FX_RTL_BEATS  := $(FX_RUN)/rtl_$(FX_XTAG).beats
+FX_GL_NAME    ?= gl
+FX_GL_LOG     := $(FX_RUN)/$(FX_GL_NAME)_$(FX_XTAG).log
+FX_GL_BEATS   := $(FX_RUN)/$(FX_GL_NAME)_$(FX_XTAG).beats
+FX_XRUN_PLUS  := +case=$(FX_CASES)/$(FX_XCASE)
+
+# A four-state run passes only on its own result line and with no assertion
+# message from the macro model.
+FX_JUDGE = if grep -q '^RESULT PASS' $(1) && ! grep -q '^ERROR' $(1); then \
+	  grep -E '^(figure|unknown|RESULT)' $(1) | sed 's/^/$(2): /'; \
+	else grep -E '^(FAIL|ERROR|unknown|figure|RESULT)' $(1) | head -40 | sed 's/^/$(2): /'; \
+	  echo "$(2): FAILED, full log in $(1)"; exit 1; fi
+
+# $(1) arguments of check_fh_beats.py, $(2) its output file, $(3) the target
+FX_SCRIPT = $(FX_CHECK) $(1) > $(2) 2>&1; result=$$?; sed 's/^/$(3): /' $(2); \
+	test $$result -eq 0 || echo "$(3): FAILED, see $(2)"; test $$result -eq 0
+
+$(FX_RUN)/rtl.v: $(FX_RTL) $(FX_DIR)/fh_xcheck.mk
+	mkdir -p $(@D)
+	$(FX_YOSYS) -q -l $(@D)/elab.log -p "read_slang -DQLB_REDUCED -DSYNTHESIS -F $(FX_ROOT)/rtl/qlb_fh.f \
+	  --top qlb_fh_top; proc -noopt; write_verilog -noattr $@"
+
+$(FX_RUN)/rtl.vvp: $(FX_XTB) $(FX_RUN)/rtl.v
+	$(FX_IVERILOG) -g2012 -o $@ -s qlb_fh_xcheck_tb $^ $(FX_SIMLIB) > $(@D)/rtl_compile.log 2>&1 \
+	  || { tail -20 $(@D)/rtl_compile.log; exit 1; }
+
+$(FX_RUN)/$(FX_GL_NAME).vvp: $(FX_XTB) $(FH_GL_NETLIST) $(FX_MACRO)
+	@test -n "$(FLOW_HOME)" || { echo "fh-xcheck-gl: FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(@D)
+	$(FX_IVERILOG) -g2012 -o $@ -s qlb_fh_xcheck_tb $^ $(FX_GL_CELLS) > $(@D)/$(FX_GL_NAME)_compile.log 2>&1 \
+	  || { tail -20 $(@D)/$(FX_GL_NAME)_compile.log; exit 1; }
+
+# The RTL run is repeated only when its design, testbench or case changes, so the
+# netlist runs can take its beat file as the reference.
+$(FX_RTL_LOG): $(FX_RUN)/rtl.vvp $(FX_CASES)/done
+	$(FX_VVP) -n $< $(FX_XRUN_PLUS) +beats=$(FX_RTL_BEATS) > $@.part 2>&1 || true
+	mv $@.part $@
+
+fh-xcheck-rtl: $(FX_RTL_LOG)
+	@status=0; \
+	( $(call FX_JUDGE,$<,fh-xcheck-rtl) ) || status=1; \
+	$(call FX_SCRIPT,model $(FX_RTL_BEATS) $(FX_CASES)/$(FX_XCASE),$(FX_RUN)/rtl_$(FX_XTAG)_model.txt,fh-xcheck-rtl) \
+	  || status=1; \
+	exit $$status
+
+# The three checks run and print even when one of them fails.
+fh-xcheck-gl: fh-xcheck-rtl $(FX_RUN)/$(FX_GL_NAME).vvp $(FX_CASES)/done
+	$(FX_VVP) -n $(FX_RUN)/$(FX_GL_NAME).vvp $(FX_XRUN_PLUS) +beats=$(FX_GL_BEATS) > $(FX_GL_LOG) 2>&1 || true
+	@status=0; \
+	( $(call FX_JUDGE,$(FX_GL_LOG),fh-xcheck-gl) ) || status=1; \
+	$(call FX_SCRIPT,same $(FX_RTL_BEATS) $(FX_GL_BEATS),$(FX_RUN)/$(FX_GL_NAME)_$(FX_XTAG)_same.txt,fh-xcheck-gl) \
+	  || status=1; \
+	$(call FX_SCRIPT,model $(FX_GL_BEATS) $(FX_CASES)/$(FX_XCASE),$(FX_RUN)/$(FX_GL_NAME)_$(FX_XTAG)_model.txt,fh-xcheck-gl) \
+	  || status=1; \
+	exit $$status
+
+# PLANTED GATE FAULT
+# A deliberate test bug in a copy of the netlist: one cell becomes another of the
+# same inputs. The default is the NAND2 that gives bit 0 of the event FIFO's
+# output (order ID bit 0 of o_ev_tdata), made a NOR2, so every event whose two
+# selected terms differ changes. The target passes only when fh-xcheck-gl fails
+# with a differing beat.
+FH_FAULT_MODULE  ?= qlb_fifo$$qlb_fh_top.u_decode.u_event_fifo
+FH_FAULT_CELL    ?= _19215_
+FH_FAULT_FROM    ?= NAND2x1_ASAP7_75t_R
+FH_FAULT_TO      ?= NOR2x1_ASAP7_75t_R
+FX_FAULT_NETLIST := $(FX_RUN)/fault_netlist.v
+
+$(FX_FAULT_NETLIST): $(FX_SYNTH_NETLIST) $(FX_DIR)/fh_xcheck.mk
+	mkdir -p $(@D)
+	awk -v module='\\$(FH_FAULT_MODULE)' -v cell='$(FH_FAULT_CELL)' -v from='$(FH_FAULT_FROM)' \
+	  -v to='$(FH_FAULT_TO)' \
+	  '$$1 == "module" { inside = $$2 == module } \
+	   inside && $$1 == from && $$2 == cell { $$1 = "  " to; changed++ } \
+	   { print } END { exit changed != 1 }' $< > $@.part \
+	  || { echo 'fh-xcheck-fault: no single $(FH_FAULT_FROM) cell $(FH_FAULT_CELL) in $(FH_FAULT_MODULE)'; exit 1; }
+	mv $@.part $@
+
+fh-xcheck-fault: $(FX_FAULT_NETLIST) fh-xcheck-rtl
+	@$(MAKE) --no-print-directory fh-xcheck-gl FH_GL_NETLIST=$(FX_FAULT_NETLIST) FX_GL_NAME=fault \
+	  > $(FX_RUN)/fault_$(FX_XTAG).txt 2>&1; result=$$?; \
+	grep -A2 'FAIL first differing beat' $(FX_RUN)/fault_$(FX_XTAG).txt | sed 's/^fh-xcheck-gl: /fh-xcheck-fault: /'; \
+	if [ $$result -ne 0 ] && grep -q 'FAIL first differing beat' $(FX_RUN)/fault_$(FX_XTAG).txt; then \
+	  echo 'fh-xcheck-fault: PASS, fh-xcheck-gl fails on the netlist with $(FH_FAULT_CELL) of $(FH_FAULT_MODULE) as $(FH_FAULT_TO)'; \
+	else tail -20 $(FX_RUN)/fault_$(FX_XTAG).txt; \
+	  echo "fh-xcheck-fault: FAILED, fh-xcheck-gl on the faulty netlist showed no differing beat"; exit 1; fi
