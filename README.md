@@ -271,6 +271,8 @@ reset).
 | make fh-coverage, make fh-cov-test | line and branch coverage of `rtl/fh` and the hit count of every cover point of the feed handler's test plan over every case of `dv/tests/cases/fh`, on the testbench built with Verilator's line and branch counters (part of `make coverage`), and the per-case results of that run, which CI takes as the feed handler's test run |
 | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg | the unit testbenches of the arbiter with recovery, of the decoder and of the registers, each against its own model (part of `make unit`) |
 | make formal-fh_* | the feed handler's eight proof files at its small size (part of `make formal`), whose checkers are also bound into every top-level case |
+| make fh-gl-synth, make fh-gl-test | synthesis of the feed handler at the reduced size, and its top-level testbench on that netlist and on the RTL at the reduced size with one case, the two runs' beats compared cycle for cycle (outside CI) |
+| make fh-xcheck-rtl, make fh-xcheck-gl | the four-state reset check of the feed handler in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist, with every output beat and register read judged against the model, and the netlist's beats compared with the RTL run's (outside CI); `make fh-xcheck-fault` runs it on a copy of the netlist with one gate changed, which must fail |
 | make mutants-fh | the feed handler's 30 deliberate test bugs alone (`make mutants` runs them with `qlb_top`'s in one pool of jobs, `make mutants-top` runs `qlb_top`'s alone) |
 | make fh-sys | the feed handler into `qlb_top`, both at the reduced size, against both models |
 | make model | the two Murphi models of arbitration and recovery (outside CI, Debian package rumur) |
@@ -296,6 +298,10 @@ column.
 | confirmation after opening, one line, ARB_WAIT 2,000 | within ARB_WAIT + 16 | 2,000 cycles | make fh-test (gap_one_line) |
 | longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,001 cycles | make fh-test (answer_none) |
 | unit testbenches | every case passes | 33 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
+| netlist at the reduced size | | 82,923 cells with 18 register-file tiles | make fh-gl-synth |
+| control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles on both (134 events, 1 request, 60 reads, all as the model expects), and 244 beat lines of the netlist the same as the RTL run's, cycle included | make fh-xcheck-rtl, make fh-xcheck-gl |
+| the netlist comparison with one gate changed | fails | fails at the first differing event, edge 555 (order ID bit 0) | make fh-xcheck-fault |
+| netlist and RTL in Verilator on one case, reduced size | the model's events, requests and registers, and the same beats | both pass on loss_both_recover (77,759 cycles), 2,392 beat lines the same, cycle included (2,222 events, 4 requests) | make fh-gl-test |
 | feed handler into `qlb_top` with single-line losses and one lost gap | both models match, one GAP and the stale flag in `qlb_top` | 2 cases on 2 seeds passed, GAP 1 and STALE 0x3 | make fh-sys |
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
 | worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 809.9 ps (arbiter), 915.1 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers) | make synth SYN_TOP=qlb_fh_<unit> |
@@ -333,6 +339,7 @@ says whether it misses one of the customer's requirements.
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
 | Rules the top-level host cannot reach | no | The top-level host writes all four byte lanes and reads the registers after the drain, a low word before its high word, so the hold of a 64-bit high word, write strobes, and a counter clear or IRQ clear meeting a count are tested only by `make unit-fh_cfg` and the `fh_regs` proof. The register unit testbench was written after the register mutants had survived the top-level cases, from the register rules of the interface note. No top-level cover point shows a register read meeting a write of the same register. Two CTRL branches with a low byte-0 strobe and line R's overflow drop, which R never makes because it lowers TREADY instead, are the coverage points left unreached. |
+| The feed handler's netlist runs two cases | no | `make fh-gl-test` runs one case (loss_both_recover) and `make fh-xcheck-gl` one short case (xcheck_basic, 4,869 cycles, because Icarus runs the netlist at about 16 cycles a second). Resets under traffic, resyncs, drops other than FRAME, overflow, the hold guard, timeouts and retries are not run on the netlist. `make fh-xcheck-rtl` runs the RTL as Yosys elaborates it, so a front-end fault common to it and synthesis is caught only by the model check. The measure probes of the testbench resolve on the netlist only because synthesis keeps the hierarchy. |
 | The decoder double pop is covered at its input | no | The cover point flags a packet whose last message spans two chunk ends at the decoder's chunk input, which shows that the stimulus makes the case, not the cycle in which the decoder pops twice. |
 | A packet ahead on R holds the answers behind it | no, the interface note states it | A head on R whose sequence is above N is held, so a packet sent unasked far ahead on R keeps the answers queued behind it from being taken. By the rules of the interface note, a gap below it then closes only through late copies on A or B or as a loss after the retries, and N passing the held head makes it a duplicate. |
 | A session change can count a lost range | no, the plan asks for it | After a SESSION_HI write, a new baseline above the old N counts [old N, baseline) as lost, although the new session's sequences do not continue the old ones. |
