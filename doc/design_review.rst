@@ -433,6 +433,48 @@ interface note and became a directed test.
      - make model (qlb_fh_arb_pipe), make unit-fh_arb (m3_empty_loss), make fh-test
        (m3_empty_loss)
 
+Feed handler closure
+--------------------
+
+The proofs, the netlist runs and the deliberate test bugs of the feed handler
+gave these. Each changed the interface note or the RTL, or added a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - REQ_TIMEOUT 0 and REQ_RETRIES 14. Every cycle of a confirmed gap is a
+       timeout, and the gap stands 17 cycles without N moving before its
+       loss, past the stated bound of (REQ_RETRIES + 1) x REQ_TIMEOUT + 16.
+       No design can use 14 retries in 16 cycles.
+     - low
+     - The interface note takes a REQ_TIMEOUT of 0 as 1 and states the
+       bounds with max(REQ_TIMEOUT, 1). The RTL already acted so, and the
+       model and the testbench's progress measure follow.
+     - make formal-fh_progress (zero task)
+   * - The netlist started from unknown values. The line check loaded its
+       message walk pointer and count only at a packet's first beat, and
+       synthesis folded that load into the increment, so the count stayed
+       unknown, and the verdict of lines A and B at the first TLAST, then
+       ``o_irq``, ``o_req_tvalid`` and ``o_ev_tvalid``, went unknown.
+     - medium
+     - The walk pointer and count are reset, as control state.
+     - make fh-xcheck-gl
+   * - A high word of a 64-bit pair released by a read of another pair, an
+       unmapped counter slot reading line R's counters, and MSGS_LOST
+       saturating late all passed every top-level case, because the host
+       reads registers only after the drain, a low word before its high word.
+     - medium
+     - No RTL fault. A register unit testbench checks the register rules of
+       the interface note, and two top-level cases read the unmapped slot and
+       run with SESSION at its reset value.
+     - make unit-fh_cfg, make fh-test (line_slot_unmapped, session_reset),
+       make formal-fh_regs
+
 Runs behind the tables
 ----------------------
 
@@ -453,11 +495,14 @@ tree, and each passed:
 * ``make synth``, whose PORTS section found no event input bit that reaches an
   output or another unit before a flop.
 
-The feed handler rows were run on the tree that added the feed handler:
-``make fh-test`` on its 64 top-level cases with 64 passed and 0 failed,
-``make unit-fh_arb`` with 33 passed and ``make unit-fh_decode`` with 12
-passed, ``make fh-sys`` with 4 passed, and ``make model`` with both models
-passing.
+The feed handler plan and model rows were run on the tree that added the
+feed handler: ``make fh-test`` on its 64 top-level cases with 64 passed and 0
+failed, ``make unit-fh_arb`` with 33 passed and ``make unit-fh_decode`` with
+12 passed, ``make fh-sys`` with 4 passed, and ``make model`` with both models
+passing. The closure rows were run on this tree: ``make fh-test`` with 71
+passed and 0 failed, ``make unit-fh_cfg`` with 3 passed, every task of the
+feed handler's proofs, and ``make fh-xcheck-gl``. ``make model`` was not run
+again.
 
 The Yosys flop counts of qlb_sched and qlb_delta in the strike-state row were
 measured by hand on an earlier tree and not repeated. Every row now names a
