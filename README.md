@@ -149,11 +149,10 @@ case files").
 Every figure below was measured by the target in its last column on the
 release tree, whose `qlb_top` RTL this tree keeps unchanged. The CI run and
 the coverage, mutant and proof figures were measured again on this tree, and
-the `qlb_cfg`, `qlb_best` and `qlb_delta` layouts on the `qlb_top` RTL of this tree
-alone. The
-top-level figures come from `make tb-test`, which prints the worst of each
-figure over all cases after the per-case lines, and the coverage run of
-`make ci` gives the same figures. The model figures come from the Python
+the `qlb_cfg`, `qlb_best` and `qlb_delta` layouts on the `qlb_top` RTL of
+this tree alone. The top-level figures come from `make tb-test`, which prints
+the worst of each figure over all cases after the per-case lines, and the
+coverage run of `make ci` gives the same figures. The model figures come from the Python
 reference model.
 
 | Figure | Requirement | Measured | Measured by |
