@@ -173,7 +173,7 @@ reference model.
 | rebuild add queue against its own cycle model | | 145,304 checks at full size and 140,586 at the small size, 0 failed | make unit-ot_addq |
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (691 of 701), branches 96.0% (1,023 of 1,066), over 76 cases | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors, 876 s with 4 jobs | make mutants |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in the same pool of 4 jobs, 1,275 s in CI | make mutants |
 | formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script | make synth |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
@@ -288,7 +288,7 @@ column.
 | line and branch coverage of `rtl/fh` over every top-level case | 90% of lines and of branches | 99.6% of lines (235 of 236) and 99.4% of branches (360 of 362), with the exclusions of `dv/fh/cov/exclusions.txt` | make fh-coverage |
 | cover points of the feed handler's test plan | every point reached | 57 of 57, none listed as a known miss | make fh-coverage |
 | proofs at the small size | every task passes | 8 proof files, 16 tasks passed: order, accounting, progress and registers by induction, the rings bounded at 18 (A and B) and 20 (R) steps, the event sequence at 9 | make formal |
-| deliberate test bugs, 30 on drawn lines, each against one unit test or a list of top-level cases | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 0 survived, 0 errors, none waived, 462 s with 4 jobs | make mutants-fh |
+| deliberate test bugs, 30 on drawn lines, each against one unit test or a list of top-level cases | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 0 survived, 0 errors, none waived (make mutants in CI), and 462 s alone with 4 jobs (make mutants-fh) | make mutants, make mutants-fh |
 | both lines at one beat every cycle, output ready | no backpressure, no drop | 0 drops on A and B (dual_rate_skew0, dual_rate_skew_a_lags, dual_rate_skew_b_lags) | make fh-test |
 | identical lines at full rate with skews of 0, 700 and 3,000 cycles | every message once, in order, no request | exact against the model, no request | make fh-test (dual_rate_*) |
 | last beat of an in-order packet on an idle block to the first event's TVALID | at most 16 cycles | 14 cycles | make fh-test (latency_idle) |
@@ -359,5 +359,5 @@ says whether it misses one of the customer's requirements.
 | The order-table unit test does not see where a build starts after a clear ended the one before | no | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
 | The walk cases cannot see the add queue's depth | no | The slide walk cases aim at the rebuild add queue from the ports, and only walk_clear_queued is built to clear its book while the queue is full. Nothing at the ports shows the depth, so the full and empty queue and its epoch drops are checked directly by `make unit-ot_addq`. |
 | Interface rules the top-level host cannot drive | no | The host model writes all four byte lanes with address and data together and never backpressures a response, and the model has no cycles. Write strobes, split address and data, `o_irq`'s value, and a count or IRQ source meeting its clear are therefore tested by `make unit-ingress_cfg` and the `cfg_count` proof, and counter saturation and GUARD = 0 by the `cfg_count` and `guard` proofs only. SLIDE_STATUS bits 16 and 23:20 are not followed by the model and are masked in every read. A level with more than 65,535 orders or a quantity of 2^48 or more has no test. |
-| make mutants | no | With 4 jobs it ran in 876 s in CI beside the other targets. The unit builds take most of each mutant's 19 to 155 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| make mutants | no | With 4 jobs both tables ran in 1,275 s in CI beside the other targets (876 s for `qlb_top`'s table alone before the feed handler's joined). The unit builds take most of each mutant's 19 to 155 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
 | Some cover points use fixed windows | no | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
