@@ -137,21 +137,25 @@ def run_case(binary, cases, logs, name, plusargs, cpu_limit=CPU_LIMIT, wall_limi
     return verdict(name, log, status)
 
 
-def logged(binary, cases, logs, name):
+# The files of a case that a logged run must be newer than
+CASE_FILES = (".stim", ".args")
+
+
+def logged(binary, cases, logs, name, case_files=CASE_FILES):
     log = logs / f"{name}.log"
     status = logs / f"{name}.exit"
     if not status.exists() or not log.exists():
         return "no run of this case in the logs"
-    inputs = [binary, cases / f"{name}.stim", cases / f"{name}.args"]
+    inputs = [binary, *(cases / f"{name}{suffix}" for suffix in case_files)]
     newest = max(path.stat().st_mtime for path in inputs if path.exists())
     if status.stat().st_mtime < newest:
         return "the logged run is older than the binary or the case"
     return None
 
 
-def read_case(binary, cases, logs, name):
+def read_case(binary, cases, logs, name, case_files=CASE_FILES):
     log = logs / f"{name}.log"
-    problem = logged(binary, cases, logs, name)
+    problem = logged(binary, cases, logs, name, case_files)
     if problem:
         return False, problem, log
     return verdict(name, log, logs / f"{name}.exit")

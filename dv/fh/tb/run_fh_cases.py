@@ -8,7 +8,7 @@ import sys
 # those of the block's own case runner
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "tb"))
 import run_cases
-from run_cases import WALL_FACTOR, read_known, verdict
+from run_cases import WALL_FACTOR, read_known
 
 
 # Figures where a lower value is the worse one
@@ -19,6 +19,7 @@ LOW_IS_WORSE = {"event_rate"}
 # processor without exiting, so it is set far above the processor limit.
 CPU_LIMIT = 600
 CASE_SUFFIX = ".fh"
+CASE_FILES = (".fh", ".exp")
 
 
 # The exit code goes beside the log, as the block's runner keeps it, so that a
@@ -33,23 +34,11 @@ def run_case(binary, cases, logs, name, plusargs, cpu_limit=CPU_LIMIT, wall_limi
 
 
 def logged(binary, cases, logs, name):
-    log = logs / f"{name}.log"
-    status = logs / f"{name}.exit"
-    if not status.exists() or not log.exists():
-        return "no run of this case in the logs"
-    inputs = [binary, cases / f"{name}.fh", cases / f"{name}.exp"]
-    newest = max(path.stat().st_mtime for path in inputs if path.exists())
-    if status.stat().st_mtime < newest:
-        return "the logged run is older than the binary or the case"
-    return None
+    return run_cases.logged(binary, cases, logs, name, CASE_FILES)
 
 
 def read_case(binary, cases, logs, name):
-    log = logs / f"{name}.log"
-    problem = logged(binary, cases, logs, name)
-    if problem:
-        return False, problem, log
-    return verdict(name, log, logs / f"{name}.exit")
+    return run_cases.read_case(binary, cases, logs, name, CASE_FILES)
 
 
 def print_figures(names, logs):
