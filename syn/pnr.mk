@@ -2,16 +2,23 @@
 # The block is past 260,000 cells even at the reduced size, so the stock flow
 # lays it out unit by unit from syn/pnr/config.mk, each unit as its own top
 # with the block's SDC. PNR_UNITS picks the units, largest RAM count first.
-# The feed handler is laid out whole, from the same config and SDC.
-PNR_UNITS  ?= qlb_ladder qlb_delta qlb_best qlb_sched qlb_ingress qlb_cfg qlb_mid_log qlb_order_table \
-              qlb_fh_top
-PNR_RAM_UNITS := qlb_ladder qlb_delta qlb_best qlb_sched qlb_order_table qlb_fh_top
+# The feed handler is past 40,000 cells at the reduced size too (79,257 from
+# make pnr-synth-qlb_fh_top), so it is laid out unit by unit in the same way.
+# Its R line is the line unit with the ready output, from the same RTL.
+PNR_QLB_UNITS := qlb_ladder qlb_delta qlb_best qlb_sched qlb_ingress qlb_cfg qlb_mid_log qlb_order_table
+PNR_FH_UNITS  := qlb_fh_decode qlb_fh_cfg qlb_fh_line qlb_fh_line_r qlb_fh_arb qlb_fh_recover qlb_fh_reader
+PNR_UNITS  ?= $(PNR_QLB_UNITS) $(PNR_FH_UNITS)
+PNR_RAM_UNITS := qlb_ladder qlb_delta qlb_best qlb_sched qlb_order_table qlb_fh_line qlb_fh_line_r
+PNR_DESIGN_qlb_fh_line_r := qlb_fh_line
+PNR_PARAMS_qlb_fh_line_r := HAS_READY 1
+
 # Four cores keep a run beside the other builds of the 8-core machine
 PNR_CORES  ?= 4
 PNR_HOME   := $(abspath $(BUILD)/pnr)
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_FLOW    = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-              WORK_HOME=$(PNR_HOME) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) NUM_CORES=$(PNR_CORES)
+              WORK_HOME=$(PNR_HOME) DESIGN_NAME=$(or $(PNR_DESIGN_$(1)),$(1)) DESIGN_NICKNAME=$(1) \
+              NUM_CORES=$(PNR_CORES) $(if $(PNR_PARAMS_$(1)),VERILOG_TOP_PARAMS="$(PNR_PARAMS_$(1))")
 PNR_REPORTS = $(PNR_HOME)/reports/asap7/$(1)/base
 PNR_LOGS    = $(PNR_HOME)/logs/asap7/$(1)/base
 
