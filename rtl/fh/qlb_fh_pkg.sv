@@ -18,7 +18,13 @@ package qlb_fh_pkg;
   localparam int TAKE_DEPTH = 4;  // reader queue
   localparam int CHUNK_BYTES = 32;  // reader to decoder, four words
   localparam int CHUNK_CREDITS = 8;  // chunks the decoder can take, past the 5-cycle credit loop
+`ifdef QLB_REDUCED
+  // Layout size. The event FIFO is flops, and a shallower one only adds
+  // backpressure on the decoder's walk.
+  localparam int EV_FIFO_DEPTH = 4;
+`else
   localparam int EV_FIFO_DEPTH = 16;
+`endif
 
   // FIELD WIDTHS
   localparam int SEQ_W = 64;
