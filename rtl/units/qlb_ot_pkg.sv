@@ -55,7 +55,14 @@ package qlb_ot_pkg;
   localparam int CAM_STEP = (CAM_DEPTH < STEP_ADDS) ? CAM_DEPTH : STEP_ADDS;  // CAM entries a step
   localparam int CAM_STEPS = CAM_DEPTH / CAM_STEP;
   localparam int CAM_STEP_W = (CAM_STEPS > 1) ? $clog2(CAM_STEPS) : 1;
+`ifdef QLB_REDUCED
+  // The queue is flops, and 64 entries were the largest part of the reduced
+  // order table. A shallower queue only holds back the scan, and 16 leaves each
+  // bank two words.
+  localparam int ADD_QUEUE_DEPTH = 16;
+`else
   localparam int ADD_QUEUE_DEPTH = 64;
+`endif
   localparam int ADD_QUEUE_W = $clog2(ADD_QUEUE_DEPTH);
 
   typedef logic [SET_W:0] set_cnt_t;  // 0 to HALF_SETS

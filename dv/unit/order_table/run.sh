@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Unit test of qlb_order_table, full and small builds, from random initial state.
+# Unit test of qlb_order_table, full, small and reduced builds, from random initial state.
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 OUT=${1:-build/order_table}
@@ -17,11 +17,12 @@ OPT="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 # BUILD
 # UNIT_SIZES picks the builds, for example small alone, and BUILD_JOBS the
 # compile jobs of each (all cores when unset)
-sizes=${UNIT_SIZES:-full small}
+sizes=${UNIT_SIZES:-full small reduced}
 pids=()
 for build in $sizes; do
   def=""
   [ "$build" = small ] && def="-DQLB_SMALL"
+  [ "$build" = reduced ] && def="-DQLB_REDUCED"
   dir=$OUT/tb_$build
   mkdir -p "$dir"
   verilator --binary --timing --assert --x-assign unique --x-initial unique --build-jobs "${BUILD_JOBS:-0}" \
@@ -42,10 +43,11 @@ done
 
 # RUN
 # The full size runs its four parts side by side, each from reset with its
-# own checks. The small size runs them in one sequence.
+# own checks. The small and reduced sizes run them in one sequence.
 runs=""
 [[ " $sizes " == *" full "* ]] && runs="full:events full:slides full:full_walk full:epoch_wrap"
 [[ " $sizes " == *" small "* ]] && runs="$runs small:all"
+[[ " $sizes " == *" reduced "* ]] && runs="$runs reduced:all"
 pids=()
 for run in $runs; do
   build=${run%:*}

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Unit test of qlb_ot_addq, full and small builds, from random initial state.
+# Unit test of qlb_ot_addq, full, small and reduced builds, from random initial state.
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 OUT=${1:-build/ot_addq}
@@ -7,13 +7,13 @@ RTL="rtl/pkg/qlb_pkg.sv rtl/units/qlb_ot_pkg.sv rtl/units/qlb_ot_addq.sv"
 TB=dv/unit/ot_addq/tb_ot_addq.sv
 
 # BUILD
-# The reduced size has the same NUM_BOOKS as the small one, so every port type
-# is the same and it is not built. UNIT_SIZES picks the builds.
-sizes=${UNIT_SIZES:-full small}
+# The reduced size has its own queue depth. UNIT_SIZES picks the builds.
+sizes=${UNIT_SIZES:-full small reduced}
 pids=()
 for build in $sizes; do
   def=""
   [ "$build" = small ] && def="-DQLB_SMALL"
+  [ "$build" = reduced ] && def="-DQLB_REDUCED"
   dir=$OUT/tb_$build
   mkdir -p "$dir"
   verilator --binary --timing --assert --x-assign unique --x-initial unique --build-jobs 1 \
