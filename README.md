@@ -170,7 +170,7 @@ reference model.
 | window slide with 65,404 entering orders, a fifth of the events price-moving modifies on the sliding side | at most 140,000 cycles, no input stall | 70,464 cycles, o_ev_tready never fell | make tb-test (slide_full_entering) |
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots left empty for 171 folds (142 stall cycles) | make tb-test (slide_guard) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
-| rebuild add queue against its own cycle model | | 145,304 checks at full size and 140,586 at the small size, 0 failed | make unit-ot_addq |
+| rebuild add queue against its own cycle model | | 145,304 checks at full size, 140,586 at the small size and 129,291 at the reduced size, 0 failed | make unit-ot_addq |
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (691 of 701), branches 96.0% (1,023 of 1,066), over 76 cases | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
 | deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in the same pool of 4 jobs, 1,178 s in CI | make mutants |
@@ -180,7 +180,7 @@ reference model.
 | event inputs before their first flop | data bits through multiplexers only (interface note) | every bit passes, deepest i_ev_tvalid path 6 cells | make elab |
 | full-size elaboration | no latch, loop or multiple driver | 0 problems on 121,627 cells, in 1 min 13 s and 1.1 GB | make elab-full |
 | plain testbench build | within 10 minutes | 8 min 52 s with 4 compile jobs (10 min 23 s of processor time), beside a synthesis, a layout and a second testbench build | make tb-build |
-| order table at the reduced size | | 59,887 cells with 20 macros | make pnr-synth-qlb_order_table |
+| order table at the reduced size | | 43,625 cells with 20 macros, with a 16-entry rebuild add queue | make pnr-synth-qlb_order_table |
 | reduced-size case on the RTL | | 1 passed, 0 failed (216 level beats, 138 deltas, 10,721 cycles) | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros, and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
