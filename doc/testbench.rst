@@ -857,14 +857,23 @@ Reduced size, netlist and four-state runs
 
 The block is laid out at the reduced size of ``qlb_pkg`` (``QLB_REDUCED``):
 2 books of 256 ticks, 8 sets a half with a 4-entry CAM, 64 strikes in blocks of
-4, and shallower stream FIFOs. The model takes that size when ``QLB_SIZE`` is
-``reduced`` (it is ``full`` by default), and ``make cases`` refuses to run at
-any size but the full one. ``dv/model/gen_reduced_cases.py`` writes the case
-``reduced_basic`` into ``build/reduced/cases``. It binds one book on each of
-two feeds, gives both books a strike chain, moves the mids, sends random
-traffic with and without backpressure, reads the counters and IRQ_STATUS, and
-resets the block during traffic. Each feed counts its sequences from its own
-block of 2^32, because the delta checker keys stamps by sequence alone.
+4, shallower stream FIFOs and a 16-entry rebuild add queue. The model takes
+that size when ``QLB_SIZE`` is ``reduced`` (it is ``full`` by default), and
+``make cases`` refuses to run at any size but the full one.
+``dv/model/gen_reduced_cases.py`` writes two cases into
+``build/reduced/cases``:
+
+- ``reduced_basic`` binds one book on each of two feeds, gives both books a
+  strike chain, moves the mids, sends random traffic with and without
+  backpressure, reads the counters and IRQ_STATUS, and resets the block during
+  traffic.
+- ``reduced_slide`` slides one book three times, up by 64 ticks with traffic,
+  down by 128 with traffic and backpressure, and up by 64 while the book is
+  idle, with orders entering on the built side each time. The add queue holds
+  the adds of only two walk steps at this size, so it holds back every walk.
+
+Each feed counts its sequences from its own block of 2^32, because the delta
+checker keys stamps by sequence alone.
 
 The targets live in ``dv/xcheck/xcheck.mk`` and run outside CI, two jobs each
 by default (``XC_JOBS``).

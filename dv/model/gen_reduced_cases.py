@@ -7,6 +7,7 @@ os.environ.setdefault('QLB_SIZE', 'reduced')
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from gen_cases import SETTLE, Case, Traffic, bind, chain, read_book_registers, spread_sources, unsub_filler
+from gen_slide_cases import Mix, Orders, SlideCase, fill, slide_registers
 from host import BCMD_DONE, CTRL, IRQ_ENABLE, IRQ_STATUS, SCMD_DONE, STATUS, book_cnt
 from qlb_model import ASK, BID, BOOK_FULL, NUM_TICKS, QLB_SIZE
 
@@ -113,7 +114,52 @@ def case_reduced_basic(out_dir):
     return case
 
 
-CASES = [case_reduced_basic]
+def case_reduced_slide(out_dir):
+    case = SlideCase('reduced_slide', out_dir=out_dir, header=HEADER)
+    rng = random.Random(1414)
+    case.next_seq = [(feed << 32) + 1 for feed in range(4)]
+    base = 1024
+    a = 0x3003
+    bind(case, [(0, 0, a, base)])
+    orders = Orders(case, rng, 0, a, 0, 0x400)
+    fill(orders, BID, base + 60, base + 120, 6)
+    fill(orders, ASK, base + 130, base + 200, 6)
+    fill(orders, ASK, base + NUM_TICKS, base + NUM_TICKS + 40, 8)
+    fill(orders, BID, base - 40, base, 6)
+    case.quiet()
+    ranges = {BID: [(base + 60, base + 125), (base - 60, base)],
+              ASK: [(base + 130, base + 220), (base + NUM_TICKS, base + NUM_TICKS + 60)]}
+    mix = Mix(orders, ranges, {'add': 1, 'resize': 2, 'move': 3, 'delete': 1, 'execute': 1, 'readd': 1})
+
+    case.note('up by 64, asks entering')
+    case.slide(0, 0, 64)
+    for _ in range(40):
+        mix.step()
+    case.wait_slide(0)
+    case.quiet()
+
+    case.note('down by 128 with backpressure, bids entering')
+    case.slide(0, 0, -128)
+    case.backpressure(70, 70)
+    for _ in range(40):
+        mix.step(gap=rng.choice([0, 1, 2]))
+    case.backpressure(100, 100)
+    case.wait_slide(0)
+    case.quiet()
+
+    case.note('slide of an idle book')
+    case.slide(0, 0, 64)
+    case.add(a, BID, 0x7FF, base + 100, 3)
+    case.wait_slide(0)
+    case.quiet()
+
+    assert case.model.book_cnt[0][BOOK_FULL] == 0, 'order table filled up'
+    slide_registers(case, [0])
+    read_book_registers(case, [0], [0])
+    return case
+
+
+CASES = [case_reduced_basic, case_reduced_slide]
 
 
 def main():

@@ -10,8 +10,8 @@ SLIDE_LIMIT = 140000  # cycles from the slide's event beat to its completion rec
 # CASE WRITER WITH SLIDES
 
 class SlideCase(Case):
-    def __init__(self, name):
-        super().__init__(name)
+    def __init__(self, name, **files):
+        super().__init__(name, **files)
         self.holding = set()  # books whose deltas may be held by a waiting side
         self.held = set()  # books held since the last settle
         self.running = []  # slides with a SLIDE line and no end yet

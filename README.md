@@ -140,7 +140,7 @@ case files").
 | make mutants | deliberate test bugs on lines drawn with shuf, each applied to its own copy of the RTL and run against one unit test |
 | make synth | ASAP7 synthesis bottom-up (each unit alone, then the top with the units as black boxes) and pre-placement timing of the whole block (outside CI); `SYN_TOP=<unit>` runs one unit |
 | make pnr | the stock OpenROAD flow on the reduced build, unit by unit from `syn/pnr/config.mk` and the block's SDC, with the report of each unit (outside CI); `make pnr-<unit>` lays out one unit and `make pnr-synth-<module>` synthesizes one module at that size |
-| make reduced-test | the top-level testbench built at the reduced size, on the case that the model writes at that size (outside CI) |
+| make reduced-test | the top-level testbench built at the reduced size, on the cases that the model writes at that size (outside CI) |
 | make gl-synth, make gl-test | synthesis of the whole block at the reduced size, and the same testbench and case on that netlist (outside CI) |
 | make xcheck-rtl, make xcheck-gl | the four-state reset check in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist, with every output beat judged against the model, and the netlist's beats compared with the RTL run's (outside CI); `make xcheck-fault` runs it on a copy of the netlist with one gate changed, which must fail |
 
@@ -181,7 +181,7 @@ reference model.
 | full-size elaboration | no latch, loop or multiple driver | 0 problems on 121,627 cells, in 1 min 13 s and 1.1 GB | make elab-full |
 | plain testbench build | within 10 minutes | 8 min 52 s with 4 compile jobs (10 min 23 s of processor time), beside a synthesis, a layout and a second testbench build | make tb-build |
 | order table at the reduced size | | 43,625 cells with 20 macros, with a 16-entry rebuild add queue | make pnr-synth-qlb_order_table |
-| reduced-size case on the RTL | | 1 passed, 0 failed (216 level beats, 138 deltas, 10,721 cycles) | make reduced-test |
+| reduced-size cases on the RTL | | 2 passed, 0 failed (reduced_basic: 216 level beats, 138 deltas, 10,721 cycles; reduced_slide: 3 slides, 141 level beats, worst slide 74 cycles) | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros, and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
