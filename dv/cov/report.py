@@ -201,8 +201,11 @@ def main():
         print(f"no cases in {args.cases}, coverage FAILED")
         return 1
     known = runner.read_known(args.known)
-    # Longest stimulus first, so that the long cases do not start last
-    order = sorted(names, key=lambda name: -(args.cases / f"{name}{suffix}").stat().st_size)
+    # The longest cases start first, by the runner's own order when it has one
+    if hasattr(runner, "run_order"):
+        order = runner.run_order(names, args.cases, suffix)
+    else:
+        order = sorted(names, key=lambda name: -(args.cases / f"{name}{suffix}").stat().st_size)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = {name: pool.submit(runner.run_case, args.binary, args.cases.resolve(), logs,
                                   name, [*args.plusargs,

@@ -137,6 +137,21 @@ def run_case(binary, cases, logs, name, plusargs, cpu_limit=CPU_LIMIT, wall_limi
     return verdict(name, log, status)
 
 
+# Cases listed in long_cases.txt start first, in its order, because their
+# stimulus is short for their run time. The rest follow, longest stimulus first.
+LONG_CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "long_cases.txt"
+
+
+def run_order(names, cases, suffix=".stim", listed=LONG_CASES):
+    first = []
+    if listed.exists():
+        first = [line.split()[0] for line in listed.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")]
+    first = [name for name in first if name in names]
+    rest = sorted(set(names) - set(first), key=lambda name: -(cases / f"{name}{suffix}").stat().st_size)
+    return first + rest
+
+
 # The files of a case that a logged run must be newer than
 CASE_FILES = (".stim", ".args")
 
@@ -232,10 +247,9 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Longest stimulus first, so that the long cases do not start last
     passed = failed = known_failed = 0
     cases = args.cases.resolve()
-    order = sorted(names, key=lambda name: -(cases / f"{name}.stim").stat().st_size)
+    order = run_order(names, cases)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         if args.from_logs:
             started = {name: pool.submit(read_case, args.binary, cases, args.logs, name)
