@@ -186,8 +186,10 @@ The run keeps the exit code of each case beside its log in
 above and prints the same per-case lines, worst figures and closing
 ``N passed, M failed`` line as ``make tb-test``. A case whose log or exit code
 is missing, or older than the binary or the stimulus file, fails. Both runs use
-as many jobs as the machine has cores and start the cases with the longest
-stimulus first.
+as many jobs as the machine has cores. They start the cases listed in
+``dv/tests/long_cases.txt`` first, in its order, because some of the longest
+runs have short stimulus files (``mid_sweep`` takes the most processor time of
+all from 3,327 stimulus lines), and then the rest, longest stimulus first.
 
 Each case is limited to 900 s of its own processor time and 3600 s of wall
 clock. The processor limit is set on the case's process as ``RLIMIT_CPU``, so a
@@ -733,8 +735,8 @@ fault on the same line. None had to be.
 Running them
 ~~~~~~~~~~~~
 
-``make mutants`` (outside CI) runs the table with ``MUT_JOBS`` tests side by
-side (4 by default), and ``MUT_ONLY=id,id`` runs a subset. For each test named
+``make mutants`` runs the table with ``MUT_JOBS`` tests side by side (4 by
+default, and one per core in CI), and ``MUT_ONLY=id,id`` runs a subset. For each test named
 in the table it first builds and runs that test on an unchanged copy. A test
 that fails there fails the run, and its mutants are not started. Every other
 mutant gets its own tree under ``build/mutants/<id>`` with a copy of ``rtl/``
@@ -745,6 +747,11 @@ file.
 The unit's own run script or Makefile builds and runs the test in that tree.
 ``UNIT_SIZES`` tells a run script which sizes to build (both by default). Every
 test is pinned to one CPU, so the job counts of the scripts share that CPU.
+A test is held to the processor time of its commands and their children, so a
+loaded machine, or the lower priority that CI gives the runner, does not turn a
+slow build into a time-out. When ccache is installed every build goes through
+it, so a mutant recompiles only the files its change reaches, and a baseline
+that a unit target has already built comes from the cache.
 
 =========  ===================================================================
 Result     Meaning
@@ -752,8 +759,9 @@ Result     Meaning
 killed     the test built and then failed, by a mismatch, an assertion or the
            testbench's own cycle watchdog
 survived   the test built and passed
-error      the build failed, or the run passed its wall-clock limit of four
-           times the baseline plus 120 s
+error      the build failed, or the test passed its processor-time limit of
+           four times the baseline's plus 300 s, or a wall-clock limit of
+           four times that
 =========  ===================================================================
 
 A build error or a time-out is never counted as a kill. ``make mutants`` prints

@@ -32,8 +32,8 @@ FH_TOP = "fh_top"
 FH_RUN_ARGS = ["+verilator+rand+reset+2", "+verilator+seed+1"]
 
 # Longer tests start first
-WEIGHTS = {"ladder_slide": 6, "best": 5, "ladder": 5, "order_table": 4, "delta": 3, "sched": 3, "ingress_cfg": 2,
-           "fh_top": 3, "fh_arb": 3, "fh_cfg": 2, "fh_decode": 1}
+WEIGHTS = {"ladder_slide": 6, "best": 5, "ladder": 5, "order_table": 4, "sched": 4, "fh_top": 4, "delta": 3,
+           "fh_arb": 3, "ingress_cfg": 2, "fh_cfg": 2, "fh_decode": 1}
 
 
 def kind(test):
@@ -138,63 +138,103 @@ def judge_fh_case(name, log_text, code):
     return "error", f"{name}: exit code {code}, no verdict"
 
 
-def run_fh_top(tree, test, cases, cpu, limit, start):
+# A test is held to the processor time of its commands, children included,
+# which a loaded machine does not stretch. The wall-clock limit only catches a
+# command that stops using the processor without exiting, so it is set far above.
+WALL_FACTOR = 4
+POLL = 1.0
+
+
+# Every live process of a session, each with its own time and that of the
+# children it has reaped, so every process of the tree is counted once
+def session_seconds(session):
+    ticks = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as stat:
+                fields = stat.read().rpartition(")")[2].split()
+        except OSError:
+            continue
+        if int(fields[3]) == session:
+            ticks += sum(int(field) for field in fields[11:15])
+    return ticks / os.sysconf("SC_CLK_TCK")
+
+
+class Clock:
+    def __init__(self, cpu, limit):
+        self.cpu = cpu
+        self.limit = limit
+        self.used = 0.0
+        self.deadline = time.time() + WALL_FACTOR * limit
+
+    # The exit code of one command on the test's CPU, or None at a limit
+    def run(self, command, log, **options):
+        proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                preexec_fn=lambda: os.sched_setaffinity(0, {self.cpu}), **options)
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                self.used += usage.ru_utime + usage.ru_stime
+                proc.returncode = os.waitstatus_to_exitcode(status)
+                return proc.returncode
+            if self.used + session_seconds(proc.pid) > self.limit or time.time() > self.deadline:
+                os.killpg(proc.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(proc.pid, 0)
+                self.used += usage.ru_utime + usage.ru_stime
+                proc.returncode = os.waitstatus_to_exitcode(status)
+                return None
+            time.sleep(POLL)
+
+
+def run_fh_top(tree, test, cases, clock):
     out = tree / "out"
     binary = out / "fh_tb/obj/Vqlb_fh_tb"
     names = test.split("/")[1].split("+")
-    pin = lambda: os.sched_setaffinity(0, {cpu})
     if cases is None:
-        return "error", "the case generator failed", binary
+        return "error", "the case generator failed"
     missing = [name for name in names if not (cases / f"{name}.fh").exists() or not (cases / f"{name}.exp").exists()]
     if missing:
-        return "error", f"no case {missing[0]}", binary
+        return "error", f"no case {missing[0]}"
     make = ["make", "--no-print-directory", "-f", str(tree / "dv/fh/fh.mk"), "BUILD=out", "FH_BUILD_JOBS=1",
             "fh-tb-build"]
     with open(tree / "test.log", "w") as log:
-        proc = subprocess.Popen(make, cwd=tree, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
-                                preexec_fn=pin)
-        try:
-            proc.wait(timeout=max(1.0, limit - (time.time() - start)))
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return "error", "time-out", binary
-    if proc.returncode != 0 or not binary.exists():
-        return "error", "build failed", binary
+        code = clock.run(make, log, cwd=tree)
+    if code is None:
+        return "error", "time-out"
+    if code != 0 or not binary.exists():
+        return "error", "build failed"
+
+    # The named cases in turn, up to the first that does not pass
     for name in names:
         case_log = out / f"{name}.log"
         with open(case_log, "w") as log:
-            proc = subprocess.Popen([str(binary), f"+case={name}", f"+cases={cases}", *FH_RUN_ARGS], stdout=log,
-                                    stderr=subprocess.STDOUT, start_new_session=True, preexec_fn=pin)
-            try:
-                code = proc.wait(timeout=max(1.0, limit - (time.time() - start)))
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                return "error", f"{name}: time-out", binary
+            code = clock.run([str(binary), f"+case={name}", f"+cases={cases}", *FH_RUN_ARGS], log)
+        if code is None:
+            return "error", f"{name}: time-out"
         text = case_log.read_text(errors="replace")
         with open(tree / "test.log", "a") as log:
             log.write(f"== {name}\n{text}")
         result, why = judge_fh_case(name, text, code)
         if result != "survived":
-            return result, why, binary
-    return "survived", "", binary
+            return result, why
+    return "survived", ""
 
 
-def run_test(tree, test, cpus, limit, cases=None):
-    unit = kind(test)
-    if unit == FH_TOP or unit in FH_SCRIPTS:
-        cpu = cpus.get()
-        start = time.time()
-        try:
-            if unit == FH_TOP:
-                result, why, _ = run_fh_top(tree, test, cases, cpu, limit, start)
-            else:
-                result, why = run_fh_unit(tree, unit, cpu, limit, start)
-        finally:
-            cpus.put(cpu)
-        return result, time.time() - start, why
+def run_fh_unit(tree, unit, clock):
+    out = tree / "out"
+    script = tree / "dv/fh/unit" / FH_SCRIPTS[unit] / "run.sh"
+    with open(tree / "test.log", "w") as log:
+        code = clock.run([str(script), str(out)], log)
+    if code is None:
+        return "error", "time-out"
+    if not (out / "obj/tb").exists():
+        return "error", "build failed"
+    return judge_fh_unit((tree / "test.log").read_text(errors="replace"), code)
 
+
+def run_unit(tree, test, clock):
     unit, size = test.split("/")
     out = tree / "out"
     binaries = [out / name.format(size=size) for name in BINARIES[unit]]
@@ -207,51 +247,34 @@ def run_test(tree, test, cpus, limit, cases=None):
         make = ["make", "-C", str(tree / "dv/unit" / folder), f"BUILD={out}"]
         commands = [make + [str(path) for path in binaries], make + [target.format(size=size)]]
     env = dict(os.environ, UNIT_SIZES=size)
+    with open(tree / "test.log", "w") as log:
+        for command in commands:
+            code = clock.run(command, log, env=env)
+            if code != 0:
+                break
+    if code is None:
+        return "error", "time-out"
+    if not all(path.exists() for path in binaries):
+        return "error", "build failed"
+    return ("survived" if code == 0 else "killed"), ""
 
-    # One CPU per test, shared by the jobs its script starts
+
+# One CPU per test, shared by the jobs its commands start. The result, the
+# processor and wall-clock seconds taken, and the reason of an error.
+def run_test(tree, test, cpus, limit, cases=None):
     cpu = cpus.get()
     start = time.time()
+    clock = Clock(cpu, limit)
     try:
-        with open(tree / "test.log", "w") as log:
-            for command in commands:
-                proc = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env,
-                                        start_new_session=True,
-                                        preexec_fn=lambda: os.sched_setaffinity(0, {cpu}))
-                try:
-                    code = proc.wait(timeout=max(1.0, limit - (time.time() - start)))
-                except subprocess.TimeoutExpired:
-                    os.killpg(proc.pid, signal.SIGKILL)
-                    proc.wait()
-                    code = None
-                if code != 0:
-                    break
+        if kind(test) == FH_TOP:
+            result, why = run_fh_top(tree, test, cases, clock)
+        elif kind(test) in FH_SCRIPTS:
+            result, why = run_fh_unit(tree, kind(test), clock)
+        else:
+            result, why = run_unit(tree, test, clock)
     finally:
         cpus.put(cpu)
-    seconds = time.time() - start
-
-    built = all(path.exists() for path in binaries)
-    if code is None:
-        return "error", seconds, "time-out"
-    if not built:
-        return "error", seconds, "build failed"
-    return ("survived" if code == 0 else "killed"), seconds, ""
-
-
-def run_fh_unit(tree, unit, cpu, limit, start):
-    out = tree / "out"
-    script = tree / "dv/fh/unit" / FH_SCRIPTS[unit] / "run.sh"
-    with open(tree / "test.log", "w") as log:
-        proc = subprocess.Popen([str(script), str(out)], stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
-                                preexec_fn=lambda: os.sched_setaffinity(0, {cpu}))
-        try:
-            code = proc.wait(timeout=max(1.0, limit - (time.time() - start)))
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return "error", "time-out"
-    if not (out / "obj/tb").exists():
-        return "error", "build failed"
-    return judge_fh_unit((tree / "test.log").read_text(errors="replace"), code)
+    return result, clock.used, time.time() - start, why
 
 
 def main():
@@ -301,14 +324,16 @@ def main():
 
     # MUTANTS
     # A mutant starts once its test has passed on the unchanged RTL and gets
-    # four times that run's time before it counts as a time-out.
+    # four times that run's processor time and 300 s more before it counts as a
+    # time-out. The margin is wide because a baseline whose objects came from
+    # the compiler cache takes far less than a mutant's own build.
     def one(row):
-        result, seconds, _ = baseline[baseline_key(row["test"], named)].result()
+        result, seconds, _, _ = baseline[baseline_key(row["test"], named)].result()
         if result != "survived":
-            return "error", 0.0, "baseline failed"
+            return "error", 0.0, 0.0, "baseline failed"
         tree = build / row["id"]
         make_tree(root, tree, row)
-        return run_test(tree, row["test"], cpus, 4 * seconds + 120, cases)
+        return run_test(tree, row["test"], cpus, 4 * seconds + 300, cases)
 
     order = sorted(rows, key=lambda row: -WEIGHTS.get(row["test"].split("/")[0], 1))
     futures = {row["id"]: pool.submit(one, row) for row in order}
@@ -316,9 +341,9 @@ def main():
     failed = []
     width = max([15] + [len(test) for test in named])
     for test in tests:
-        result, seconds, why = baseline[test].result()
-        print(f"baseline {test:<15} {'pass' if result == 'survived' else 'FAIL'} {seconds:5.0f} s {why}",
-              flush=True)
+        result, seconds, wall, why = baseline[test].result()
+        print(f"baseline {test:<15} {'pass' if result == 'survived' else 'FAIL'} {wall:5.0f} s {seconds:5.0f} s cpu "
+              f"{why}", flush=True)
         if result != "survived":
             failed.append(test)
 
@@ -326,13 +351,14 @@ def main():
     counts = {}
     with open(build / "results.tsv", "w") as results:
         for row in rows:
-            result, seconds, why = futures[row["id"]].result()
+            result, seconds, wall, why = futures[row["id"]].result()
             counts[result] = counts.get(result, 0) + 1
             accepted = result != "error" and (result == "killed") == (row["disposition"] == "kill")
             bad += not accepted
             mark = "" if row["disposition"] == "kill" else f"({row['disposition']}) "
-            print(f"{row['id']:<20} {result:<8} {row['test']:<{width}} {seconds:5.0f} s {mark}{why}", flush=True)
-            results.write(f"{row['id']}\t{result}\t{row['test']}\t{seconds:.0f}\t{why}\n")
+            print(f"{row['id']:<20} {result:<8} {row['test']:<{width}} {wall:5.0f} s {seconds:5.0f} s cpu {mark}{why}",
+                  flush=True)
+            results.write(f"{row['id']}\t{result}\t{row['test']}\t{wall:.0f}\t{seconds:.0f}\t{why}\n")
 
     summary = ", ".join(f"{counts.get(key, 0)} {key}" for key in ("killed", "survived", "error"))
     print(f"mutants: {len(rows)} run, {summary}, {bad} not accepted, "
