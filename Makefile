@@ -13,14 +13,34 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
+# Verilator builds go through ccache when it is installed. The deliberate test
+# bugs rebuild each unit testbench with one change, and every build compiles
+# Verilator's runtime library.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 # The coverage builds are the testbenches with line and branch counters added,
 # so CI takes their run of every case as the test run of each block and builds
-# each testbench only once. The goals are listed longest chain first. The
-# top-level results go last so that qlb_top's closing line ends the output, and
-# they are printed even when an earlier step failed.
+# each testbench only once. qlb_top's coverage build and cases are the longest
+# chain, so the coverage goals run in this make and every other goal runs in a
+# make of its own at a lower priority, which takes the cores the chain leaves
+# idle. Those goals are listed longest first. The wall-clock limits of the
+# runners are far above their processor-time limits, which the lower priority
+# does not stretch. The top-level results go last so that qlb_top's closing
+# line ends the output, and they are printed even when an earlier step failed.
+CI_JOBS  ?= $(shell nproc)
+CI_FIRST := formal-sched_order formal-best unit-sched unit-order_table formal-sched_bound formal-commit \
+            unit-best unit-ladder formal-level
+CI_REST  := mutants $(CI_FIRST) formal unit fh-sys elab lint
+
 ci:
 	status=0; \
-	$(MAKE) -k coverage mutants unit-order_table formal unit lint elab fh-sys || status=1; \
+	MAKEFLAGS="$(filter-out -j% --jobserver%,$(MAKEFLAGS))" nice -n 10 \
+	  $(MAKE) -j$(CI_JOBS) -k MUT_JOBS=$(CI_JOBS) $(CI_REST) & rest=$$!; \
+	$(MAKE) -k coverage || status=1; \
+	wait $$rest || status=1; \
 	$(MAKE) --no-print-directory fh-cov-test || status=1; \
 	$(MAKE) --no-print-directory cov-test || status=1; \
 	exit $$status

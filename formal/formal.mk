@@ -6,8 +6,9 @@ FORMAL_DIR    := formal
 FORMAL_BUILD  := $(BUILD)/formal
 # The feed handler's proofs are the files fh_*.sby
 FH_PROOFS     := $(sort $(patsubst $(FORMAL_DIR)/%.sby,%,$(wildcard $(FORMAL_DIR)/fh_*.sby)))
-FORMAL_PROOFS := level best best_search commit ot_commit delta_beat delta_bank sched_order delta_stamp \
-                 sched_bound delta_port cfg_count guard $(FH_PROOFS)
+# Listed longest first
+FORMAL_PROOFS := sched_order best sched_bound commit level delta_stamp delta_bank $(FH_PROOFS) cfg_count \
+                 delta_port delta_beat ot_commit guard best_search
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -111,12 +111,16 @@ The ports, formats, arithmetic and registers are specified in
 
 ## Running
 
-The test command is `make ci`. `.ci/run` installs the Python packages, checks
-that the tools are on the path and then calls it. It runs `make lint`,
-`make elab`, the unit testbenches, `make coverage`, `make formal`,
-`make mutants` and the feed handler's `make fh-sys` side by side, and then
-`make fh-cov-test` and `make cov-test`, whose `N passed, M failed` line ends
-the output. `make coverage`, `make formal` and `make mutants` take in the feed
+The test command is `make ci`. `.ci/run` installs the Python packages and
+ccache, checks that the tools are on the path and then calls it. It runs
+`make coverage` and, beside it in a second make at a lower priority,
+`make lint`, `make elab`, the unit testbenches, `make formal`, `make mutants`
+and the feed handler's `make fh-sys`, and then `make fh-cov-test` and
+`make cov-test`, whose `N passed, M failed` line ends the output. The coverage
+build and cases of `qlb_top` are the longest chain of the run, so the other
+goals take the cores that it leaves idle. Every Verilator build goes through
+ccache when it is installed, which spares the deliberate test bugs most of
+their rebuilds. `make coverage`, `make formal` and `make mutants` take in the feed
 handler as well (see Feed handler). The coverage build is the top-level
 testbench with the same flags, Verilator's line and branch counters and the
 test plan's cover points (`dv/tb/qlb_tb_cover.sv`) added, so every check and
