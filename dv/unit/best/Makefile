@@ -4,7 +4,8 @@ BUILD ?= $(ROOT)/build/best
 SEED  ?= 1
 
 # Heavy testbench code compiles far faster without C++ optimization, and runs in seconds anyway
-VERILATOR_SIM := verilator --binary --timing --assert -Wno-lint -Wno-style -j 0 \
+BUILD_JOBS ?= 0
+VERILATOR_SIM := verilator --binary --timing --assert -Wno-lint -Wno-style -j $(BUILD_JOBS) \
                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 RTL := $(ROOT)/rtl/pkg/qlb_pkg.sv $(ROOT)/rtl/common/qlb_fifo.sv \
        $(ROOT)/rtl/common/qlb_ram_1r1w.sv $(ROOT)/rtl/units/qlb_best_msb.sv

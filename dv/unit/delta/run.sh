@@ -10,7 +10,7 @@ rtl=(pkg/qlb_pkg.sv common/qlb_fifo.sv common/qlb_ram_1r1w.sv units/qlb_mult_bw.
   units/qlb_cdf_table.sv units/qlb_delta_cdf.sv units/qlb_delta_filter.sv
   units/qlb_delta_lane.sv units/qlb_delta.sv)
 sources=("${rtl[@]/#/$root/rtl/}")
-flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4)
+flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${BUILD_JOBS:-4}")
 
 verilator "${flags[@]}" -o tb_mult_bw --Mdir obj_mult --top-module tb_mult_bw \
   "$root/rtl/units/qlb_mult_bw.sv" "$root/dv/unit/delta/tb_mult_bw.sv" > build_mult.log

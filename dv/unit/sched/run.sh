@@ -17,7 +17,7 @@ for build in ${UNIT_SIZES:-full small}; do
   [ "$build" = small ] && def="-DQLB_SMALL"
   dir=$OUT/tb_$build
   mkdir -p "$dir"
-  verilator --binary --timing --assert --timescale 1ns/1ps -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style $def \
+  verilator --binary --timing --assert --timescale 1ns/1ps -j "${BUILD_JOBS:-0}" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style $def \
     -Mdir "$dir" --top-module tb_sched -o tb $RTL $TB >"$dir/build.log" 2>&1 \
     || { echo "build failed ($build), see $dir/build.log"; tail -20 "$dir/build.log"; exit 1; }
   echo "== $build"

@@ -19,7 +19,7 @@ done
 
 # BUILD
 if ! verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps --build-jobs 2 -Mdir "$build/obj" --top-module tb_fh_arb -o tb \
+    --timescale 1ns/1ps --build-jobs "${BUILD_JOBS:-2}" -Mdir "$build/obj" --top-module tb_fh_arb -o tb \
     "$here/tb_fh_arb.vlt" \
     -y "$root/rtl/common" "$root/rtl/fh/qlb_fh_pkg.sv" \
     $units "$here/tb_fh_arb.sv" >"$build/build.log" 2>&1; then

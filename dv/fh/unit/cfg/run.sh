@@ -10,7 +10,7 @@ rtl=$root/rtl/fh/qlb_fh_cfg.sv
 
 # BUILD
 if ! verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps --build-jobs 2 -Mdir "$build/obj" --top-module tb_fh_cfg -o tb \
+    --timescale 1ns/1ps --build-jobs "${BUILD_JOBS:-2}" -Mdir "$build/obj" --top-module tb_fh_cfg -o tb \
     "$here/tb_fh_cfg.vlt" \
     -y "$root/rtl/common" "$root/rtl/fh/qlb_fh_pkg.sv" \
     "$rtl" "$here/tb_fh_cfg.sv" >"$build/build.log" 2>&1; then
