@@ -26,10 +26,13 @@ endif
 # each testbench only once. qlb_top's coverage build and cases are the longest
 # chain, so the coverage goals run in this make and every other goal runs in a
 # make of its own at a lower priority, which takes the cores the chain leaves
-# idle. Those goals are listed longest first. The wall-clock limits of the
-# runners are far above their processor-time limits, which the lower priority
-# does not stretch. The top-level results go last so that qlb_top's closing
-# line ends the output, and they are printed even when an earlier step failed.
+# idle. Those goals are listed longest first. Their unit testbenches build with
+# two compile jobs each, because every job adds a group of files to compile and
+# processor time, and the other goals keep the cores busy. The wall-clock limits
+# of the runners are far above their processor-time limits, which the lower
+# priority does not stretch. The top-level results go last so that qlb_top's
+# closing line ends the output, and they are printed even when an earlier step
+# failed.
 CI_JOBS  ?= $(shell nproc)
 CI_FIRST := formal-sched_order formal-best unit-sched unit-order_table formal-sched_bound formal-commit \
             unit-best unit-ladder formal-level
@@ -38,7 +41,7 @@ CI_REST  := mutants $(CI_FIRST) formal unit fh-sys elab lint
 ci:
 	status=0; \
 	MAKEFLAGS="$(filter-out -j% --jobserver%,$(MAKEFLAGS))" nice -n 10 \
-	  $(MAKE) -j$(CI_JOBS) -k MUT_JOBS=$(CI_JOBS) $(CI_REST) & rest=$$!; \
+	  $(MAKE) -j$(CI_JOBS) -k MUT_JOBS=$(CI_JOBS) BUILD_JOBS=2 $(CI_REST) & rest=$$!; \
 	$(MAKE) -k coverage || status=1; \
 	wait $$rest || status=1; \
 	$(MAKE) --no-print-directory fh-cov-test || status=1; \

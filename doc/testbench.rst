@@ -746,7 +746,8 @@ file.
 
 The unit's own run script or Makefile builds and runs the test in that tree.
 ``UNIT_SIZES`` tells a run script which sizes to build (both by default). Every
-test is pinned to one CPU, so the job counts of the scripts share that CPU.
+test is pinned to one CPU and builds with one compile job (``BUILD_JOBS=1``),
+which keeps Verilator's output in one group of files.
 A test is held to the processor time of its commands and their children, so a
 loaded machine, or the lower priority that CI gives the runner, does not turn a
 slow build into a time-out. When ccache is installed every build goes through

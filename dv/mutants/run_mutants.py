@@ -144,6 +144,11 @@ def judge_fh_case(name, log_text, code):
 WALL_FACTOR = 4
 POLL = 1.0
 
+# Every build of a test compiles as one job, which also keeps Verilator's
+# output in one group of files. More groups cost more processor time, and
+# the compiler cache reuses none of them, because a change moves the rest.
+ONE_JOB = dict(os.environ, BUILD_JOBS="1")
+
 
 # Every live process of a session, each with its own time and that of the
 # children it has reaped, so every process of the tree is counted once
@@ -200,7 +205,7 @@ def run_fh_top(tree, test, cases, clock):
     make = ["make", "--no-print-directory", "-f", str(tree / "dv/fh/fh.mk"), "BUILD=out", "FH_BUILD_JOBS=1",
             "fh-tb-build"]
     with open(tree / "test.log", "w") as log:
-        code = clock.run(make, log, cwd=tree)
+        code = clock.run(make, log, cwd=tree, env=ONE_JOB)
     if code is None:
         return "error", "time-out"
     if code != 0 or not binary.exists():
@@ -226,7 +231,7 @@ def run_fh_unit(tree, unit, clock):
     out = tree / "out"
     script = tree / "dv/fh/unit" / FH_SCRIPTS[unit] / "run.sh"
     with open(tree / "test.log", "w") as log:
-        code = clock.run([str(script), str(out)], log)
+        code = clock.run([str(script), str(out)], log, env=ONE_JOB)
     if code is None:
         return "error", "time-out"
     if not (out / "obj/tb").exists():
@@ -246,7 +251,7 @@ def run_unit(tree, test, clock):
         folder, target = MAKE_TARGETS[unit]
         make = ["make", "-C", str(tree / "dv/unit" / folder), f"BUILD={out}"]
         commands = [make + [str(path) for path in binaries], make + [target.format(size=size)]]
-    env = dict(os.environ, UNIT_SIZES=size)
+    env = dict(ONE_JOB, UNIT_SIZES=size)
     with open(tree / "test.log", "w") as log:
         for command in commands:
             code = clock.run(command, log, env=env)
