@@ -66,6 +66,8 @@ WRITE_LATENCY = 4
 REQ_LATENCY = 2
 EDGE = 40
 READ_LATENCY = 8  # cycles from a take to its first event
+READER_QUEUE = 4
+SETTLED = 1000  # quiet cycles before a read during traffic has one value
 
 
 def keep_ok(keep):
@@ -200,28 +202,21 @@ class ReplayServer:
     def pack(self, seq, group):
         return struct.pack('>QQH', self.session, seq, len(group)) + b''.join(group)
 
-    def send(self, start, payloads):
-        # Beats of one answer follow back to back, slowed by r_valid
-        out = []
-        cycle = max(start, self.free)
-        for payload in payloads:
-            beats = -(-words(len(payload)) * 100 // self.r_valid)
-            last = cycle + beats - 1
-            out.append((cycle, last, payload))
-            cycle = last + 1
-        self.free = cycle
-        return out
+    def beats(self, payload):
+        # Beats of one packet follow back to back, slowed by r_valid
+        return -(-words(len(payload)) * 100 // self.r_valid)
 
-    def request(self, index, cycle, seq, count):
+    def request(self, index, seq, count):
+        # Returns the answer's delay and its packets
         mode, delay, part = self.answers.get(index, ('full', 40, 0))
         if mode == 'none':
-            return []
+            return delay, []
         if mode == 'part':
             count = min(count, part)
         payloads = self.answer_packets(seq, count)
         if mode == 'twice':
             payloads = payloads + payloads
-        return self.send(cycle + delay, payloads)
+        return delay, payloads
 
 
 # LINE
@@ -294,6 +289,10 @@ class FeedHandler:
         self.events = []
         self.requests = []
         self.hazards = []
+        self.probes = {}
+        self.r_plan = []  # (start, last, due, order, payload, user, token) of each packet on R
+        self.r_cancelled = set()
+        self.r_unasked = []
         self.segment = 0
         self.req_index = 0
         self.now = 0
@@ -321,6 +320,8 @@ class FeedHandler:
         self.counts = dict.fromkeys(BLOCK_COUNTERS, 0)
         self.event_seq = None
         self.decode_free = 0
+        self.take_free = 0
+        self.finishes = deque(maxlen=READER_QUEUE)
         self.based = False
         self.next_seq = 0
         self.had_base = False
@@ -357,13 +358,29 @@ class FeedHandler:
         return last
 
     def note_arrival(self, line, last, payload):
-        if len(payload) >= HDR_BYTES:
-            _, seq, count = struct.unpack('>QQH', payload[:HDR_BYTES])
-            bisect.insort(self.arrivals[line], (last, seq, seq + count, payload))
+        record = self.arrival_record(last, payload)
+        if record is not None:
+            bisect.insort(self.arrivals[line], record)
+
+    @staticmethod
+    def arrival_record(last, payload):
+        if len(payload) < HDR_BYTES:
+            return None
+        _, seq, count = struct.unpack('>QQH', payload[:HDR_BYTES])
+        return (last, seq, seq + count, payload)
+
+    # A packet that the replay server sends unasked, queued on R from the start
+    def unasked(self, cycle, payload, user=0):
+        self.r_unasked.append((cycle, payload, user))
 
     def reset(self, cycle, length):
         self.push(cycle, 'reset', length)
         self.push(cycle + length, 'reset_end', None)
+
+    # A host read during traffic. Its value is kept only where the block has
+    # been settled for SETTLED cycles, so the design's latency cannot change it.
+    def probe(self, cycle, addr, key):
+        self.push(cycle, 'probe', (addr, key))
 
     # HAZARDS
 
@@ -390,6 +407,9 @@ class FeedHandler:
     # RUN
 
     def run(self):
+        if self.r_unasked:
+            self.replay_plan(self.r_unasked)
+            self.r_unasked = []
         while True:
             deadline = self.deadline()
             if not self.queue and deadline is None:
@@ -489,6 +509,12 @@ class FeedHandler:
     def do_reset_end(self, _):
         self.in_reset = False
 
+    def do_probe(self, data):
+        addr, key = data
+        settled = (not self.in_reset and not self.gap_open and self.deadline() is None
+                   and self.now - self.last_activity >= SETTLED and self.now >= self.decode_free + SETTLED)
+        self.probes[key] = self.read(addr) if settled else None
+
     # COUNTERS
 
     def bump(self, name, amount=1):
@@ -570,16 +596,29 @@ class FeedHandler:
             self.had_base = False
             self.keep_floor = False
 
-        for line in lines.values():
-            while line.descs and line.descs[0].end <= self.next_seq:
+        # A decision judges one head a line. A line whose head is a duplicate
+        # offers its next head only at the next decision, so another line's
+        # head that can be taken wins this one.
+        popped = set()
+        for name, line in lines.items():
+            if line.descs and line.descs[0].end <= self.next_seq:
                 line.pop(self.now)
                 self.bump_line(line, 'DUP')
+                popped.add(name)
 
         for name in LINES:
             head = lines[name].head()
-            if head is not None and head.seq <= self.next_seq < head.end:
+            if name not in popped and head is not None and head.seq <= self.next_seq < head.end:
+                # While the reader queue is full the design pops the duplicate
+                # and waits, and then the line of higher priority wins
+                for higher in LINES[:LINES.index(name)]:
+                    other = lines[higher].head()
+                    if higher in popped and other is not None and other.seq <= self.next_seq < other.end:
+                        self.hazard('take on %s behind a duplicate on %s' % (name, higher))
                 self.take(lines[name], head)
                 return True
+        if popped:
+            return True
 
         ahead = [lines[n].head() for n in ('A', 'B') if lines[n].head() is not None]
         if ahead:
@@ -597,6 +636,7 @@ class FeedHandler:
         self.check_skew(line.name)
         # The reader frees a packet's words as the decoder walks it, a message a cycle
         self.decode_free = max(self.now + READ_LATENCY, self.decode_free) + head.count
+        self.finishes.append(self.decode_free)
         line.pop(self.now, self.decode_free)
         self.deliver(head, self.next_seq - head.seq)
         self.next_seq = head.end
@@ -606,8 +646,13 @@ class FeedHandler:
         # A copy arriving a few cycles later on a line of higher priority could
         # have won the decision in the design. A copy on a line of lower
         # priority loses whenever both are there, so it needs no margin.
+        # The design takes one head a decision and holds a take while its
+        # reader queue of 4 is full, so in a run of takes the margin starts
+        # once the decoder has walked the packet taken 4 before.
         higher = LINES[:LINES.index(name)]
-        hits = self.takeable_arrivals(self.now + 1, self.now + 63, lines=higher)
+        self.take_free = max(self.now, self.take_free) + 2
+        latest = max(self.take_free, self.finishes[0] if len(self.finishes) == READER_QUEUE else 0)
+        hits = self.takeable_arrivals(self.now + 1, latest + 63, lines=higher)
         if hits:
             self.hazard('skew below 64 cycles against %s' % hits[0][0])
 
@@ -649,10 +694,46 @@ class FeedHandler:
             self.bump('RETRIES')
         self.requests.append((self.segment, seq, count, self.now))
         moved = self.now + REQ_LATENCY
-        for first, last, payload in self.server.request(self.req_index, moved, seq, count):
-            self.push(last, 'packet', ('R', first, payload, 0, None))
-            self.note_arrival('R', last, payload)
+        delay, payloads = self.server.request(self.req_index, seq, count)
+        self.replay_plan([(moved + delay, payload, 0) for payload in payloads])
         self.req_index += 1
+
+    # REPLAY LINE
+    # Answers and unasked packets share line R as in the testbench's server:
+    # whenever the line is free, the waiting packet with the earliest cycle is
+    # sent, ties in the order they were queued. A new answer can go before
+    # packets planned but not yet started, so those are planned again.
+    def replay_plan(self, items):
+        started = [item for item in self.r_plan if item[0] <= self.now]
+        waiting = [item for item in self.r_plan if item[0] > self.now]
+        for start, last, due, order, payload, user, token in waiting:
+            self.r_cancelled.add(token)
+            self.arrivals['R'].remove(self.arrival_record(last, payload))
+        queue = [(due, order, payload, user) for _, _, due, order, payload, user, _ in waiting]
+        for due, payload, user in items:
+            queue.append((due, self.order, payload, user))
+            self.order += 1
+        queue.sort(key=lambda item: item[:2])
+        free = max([item[1] + 1 for item in started] + [self.now + 1])
+        self.r_plan = started
+        while queue:
+            ready = [item for item in queue if item[0] <= free]
+            item = min(ready, key=lambda entry: entry[:2]) if ready else queue[0]
+            queue.remove(item)
+            due, order, payload, user = item
+            start = max(free, due)
+            last = start + self.server.beats(payload) - 1
+            self.r_plan.append((start, last, due, order, payload, user, self.order))
+            self.push(last, 'replay', (self.order, ('R', start, payload, user, None)))
+            self.note_arrival('R', last, payload)
+            free = last + 1
+
+    def do_replay(self, data):
+        token, packet = data
+        if token in self.r_cancelled:
+            self.r_cancelled.discard(token)
+            return
+        self.do_packet(packet)
 
     def lose(self, first, end, skip=True):
         count = end - first

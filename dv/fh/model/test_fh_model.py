@@ -186,6 +186,16 @@ stream(model, 'B', 1000, [pkt(1, 2), pkt(6, 2)])
 model.run()
 check('second answer is a duplicate on R', model.line_count('R', 'DUP'), 1)
 
+# The retry's answer is due before the first answer, so it goes first on R
+server_order = ReplayServer(session=SID)
+server_order.copies = server.copies
+server_order.answers = {0: ('full', 3000, 0), 1: ('full', 40, 0)}
+model = block(server_order, REQ_TIMEOUT=1000)
+stream(model, 'A', 1000, [pkt(1, 2), pkt(6, 2)])
+stream(model, 'B', 1000, [pkt(1, 2), pkt(6, 2)])
+model.run()
+check('answer due first is sent first', (model.events[2][4] < 3000, model.line_count('R', 'DUP')), (True, 1))
+
 model = block(server, ARB_WAIT=1000, ctrl=1)
 stream(model, 'A', 1000, [pkt(1, 2), pkt(6, 2)])
 stream(model, 'B', 4000, [pkt(1, 2), pkt(3, 3)])
@@ -198,6 +208,38 @@ stream(model, 'B', 1000, [pkt(1, 2), w.heartbeat(SID, 5)])
 model.run()
 check('heartbeats open a gap', [(s, c) for _, s, c, _ in model.requests], [(3, 2)])
 check('heartbeat duplicate at N', model.line_count('A', 'DUP'), 1)
+
+# A run of takes after a gap waits on the reader queue in the design, so a copy
+# on a higher line arriving after the model's take, but before the design's,
+# is a hazard
+
+
+def cascade(a_copy_after):
+    fresh = ReplayServer(session=SID)
+    fresh.copies = server.copies
+    model = block(fresh, ARB_WAIT=400)
+    stream(model, 'A', 1000, [pkt(1, 2)])
+    stream(model, 'B', 1000, [pkt(1, 2)])
+    back_to_back(model, 'B', 1200, [(pkt(5 + 8 * i, 8), 0) for i in range(6)])
+    if a_copy_after is not None:
+        model.packet('A', a_copy_after - w.words(len(pkt(45, 8))) + 1, pkt(45, 8))
+    return model.run()
+
+
+take = cascade(None).events[2][4]
+check('cascade copy in the reader queue wait', [h for _, h in cascade(take + 85).hazards],
+      ['skew below 64 cycles against A'])
+check('cascade copy after the reader queue wait', cascade(take + 140).hazards, [])
+
+# A decision pops A's heartbeat at N and B's copy is taken, but with the reader
+# queue full A's copy would win
+model = block(server)
+stream(model, 'A', 1000, [pkt(1, 2)])
+stream(model, 'B', 1000, [pkt(1, 2), pkt(5, 2)])
+back_to_back(model, 'A', 1200, [(w.heartbeat(SID, 5), 0), (pkt(5, 2), 0)])
+model.run()
+check('one head a line per decision', (model.line_count('A', 'DUP'), model.line_count('B', 'DUP')), (2, 1))
+check('take behind a duplicate is a hazard', [h for _, h in model.hazards], ['take on B behind a duplicate on A'])
 
 # HOLD GUARD AND OVERFLOW
 
