@@ -286,6 +286,22 @@ module qlb_fh_tb;
     return write.addr[11:2] == REG_CTRL[11:2] && (write.data[0] || write.data[2]);
   endfunction
 
+  // A read during traffic returns the given value, or only has to complete
+  task automatic traffic_read(write_t read);
+    logic [31:0] value;
+    u_host.read(read.addr, value, $sformatf("stimulus line %0d", read.line));
+    $display("read cycle %0d register %03h value %08h", cycle, read.addr, value);
+    if (read.check && value != read.data) begin
+      fail($sformatf(
+           "register %03h during traffic, stimulus line %0d\n  expected %08h\n  seen     %08h",
+           read.addr,
+           read.line,
+           read.data,
+           value
+           ), 1'b1);
+    end
+  endtask
+
   initial begin
     writes_done = 1'b0;
     restarts    = 0;
@@ -294,6 +310,10 @@ module qlb_fh_tb;
     foreach (writes[i]) begin
       wait_until(writes[i].cycle);
       while (!rst_n) next_edge();
+      if (writes[i].read) begin
+        traffic_read(writes[i]);
+        continue;
+      end
       u_host.write(writes[i].addr, writes[i].data, $sformatf("expected line %0d", writes[i].line));
       if (restarts_lines(writes[i])) restarts++;
     end

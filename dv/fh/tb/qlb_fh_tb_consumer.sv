@@ -1,4 +1,4 @@
-// Event consumer model: random tready with a full stall once every 1,000 cycles.
+// Event consumer model: random or periodic tready with a full stall once every 1,000 cycles.
 module qlb_fh_tb_consumer (
     input  logic i_clk,
     output logic o_ready
@@ -19,6 +19,8 @@ module qlb_fh_tb_consumer (
       #(DRIVE_DELAY);
       if (cycle + 1 >= 0 && (cycle + 1) % STALL_PERIOD >= STALL_PERIOD - longint'(knobs["ev_stall"])) begin
         o_ready = 1'b0;
+      end else if (knobs["ev_every"] != 0) begin
+        o_ready = (cycle + 1) % longint'(knobs["ev_every"]) == 0;
       end else begin
         o_ready = random.percent(int'(knobs["ev_ready"]));
       end

@@ -92,6 +92,8 @@ package qlb_fh_tb_pkg;
     logic [11:0] addr;
     logic [31:0] data;
     int          line;
+    bit          read;   // a T record, a read in the order of the writes
+    bit          check;  // the read must return data
   } write_t;
 
   typedef struct {
@@ -217,6 +219,7 @@ package qlb_fh_tb_pkg;
   function automatic void knob_defaults();
     knobs["ev_ready"]        = 100;
     knobs["ev_stall"]        = 0;
+    knobs["ev_every"]        = 0;
     knobs["req_ready"]       = 100;
     knobs["r_valid"]         = 100;
     knobs["session"]         = 0;
@@ -262,6 +265,22 @@ package qlb_fh_tb_pkg;
         write.data = wide[31:0];
         write.cycle = longint'(number[0]);
         write.line = line;
+        write.read = 1'b0;
+        write.check = 1'b0;
+        if (ok) writes.push_back(write);
+      end
+
+      "T": begin
+        ok = words.size() == 4 && decimal(words[1], number[0]);
+        ok = ok && hex(words[2], 12, wide);
+        write.addr = wide[11:0];
+        write.check = words[3] != "-";
+        wide = '0;
+        if (write.check) ok = ok && hex(words[3], 32, wide);
+        write.data = wide[31:0];
+        write.cycle = longint'(number[0]);
+        write.line = line;
+        write.read = 1'b1;
         if (ok) writes.push_back(write);
       end
 
@@ -458,7 +477,9 @@ package qlb_fh_tb_pkg;
                                               logic [31:0] mask);
     longint unsigned value;
     value = reset_value;
-    foreach (writes[i]) if (writes[i].addr[11:2] == addr[11:2]) value = 64'(writes[i].data & mask);
+    foreach (writes[i]) begin
+      if (!writes[i].read && writes[i].addr[11:2] == addr[11:2]) value = 64'(writes[i].data & mask);
+    end
     return value;
   endfunction
 
