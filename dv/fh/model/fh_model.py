@@ -51,6 +51,8 @@ GAPS_LOST = 0x198
 MSGS_LOST = 0x19C
 RESYNCS = 0x1A0
 
+WIDE_LOW = (SESSION_LO, EVENT_BASE_LO, NEXT_SEQ_LO, EVENT_SEQ_LO, LOST_FIRST_LO)
+
 CTRL_ENABLE, CTRL_RECOVER, CTRL_RESYNC, CTRL_COUNTER_CLEAR = 1, 2, 4, 8
 IRQ_LOST, IRQ_DROP, IRQ_OVERFLOW = 1, 2, 4
 
@@ -67,6 +69,7 @@ REQ_LATENCY = 2
 EDGE = 40
 READ_LATENCY = 8  # cycles from a take to its first event
 READER_QUEUE = 4
+TAKE_LAG = 64  # cycles the design's last take may trail the model's
 SETTLED = 1000  # quiet cycles before a read during traffic has one value
 
 
@@ -290,6 +293,7 @@ class FeedHandler:
         self.requests = []
         self.hazards = []
         self.probes = {}
+        self.exact_reads = True  # cleared for a slow consumer, whose backlog the model does not time
         self.r_plan = []  # (start, last, due, order, payload, user, token) of each packet on R
         self.r_cancelled = set()
         self.r_unasked = []
@@ -322,6 +326,7 @@ class FeedHandler:
         self.decode_free = 0
         self.take_free = 0
         self.finishes = deque(maxlen=READER_QUEUE)
+        self.last_take = 0
         self.based = False
         self.next_seq = 0
         self.had_base = False
@@ -330,6 +335,7 @@ class FeedHandler:
         self.close_gap()
         self.last_move = self.now
         self.in_reset = False
+        self.held_high = {}
 
     def close_gap(self):
         self.gap_open = False
@@ -511,9 +517,17 @@ class FeedHandler:
 
     def do_probe(self, data):
         addr, key = data
-        settled = (not self.in_reset and not self.gap_open and self.deadline() is None
+        addr &= 0xFFC
+        settled = (self.exact_reads and not self.in_reset and not self.gap_open and self.deadline() is None
                    and self.now - self.last_activity >= SETTLED and self.now >= self.decode_free + SETTLED)
-        self.probes[key] = self.read(addr) if settled else None
+        value = self.read(addr) if settled else None
+        # A read of a low word holds its high word for the next read of the
+        # high word, and an unsettled read holds a word the model cannot know
+        if addr in WIDE_LOW:
+            self.held_high[addr + 4] = self.read(addr + 4) if settled else None
+        elif addr in self.held_high:
+            value = self.held_high.pop(addr)
+        self.probes[key] = value
 
     # COUNTERS
 
@@ -624,6 +638,7 @@ class FeedHandler:
         if ahead:
             self.gap_end = min(h.seq for h in ahead)
             if not self.gap_open:
+                self.check_lag('gap')
                 self.gap_open = True
                 self.gap_confirmed = False
                 self.gap_start = self.now
@@ -652,6 +667,7 @@ class FeedHandler:
         higher = LINES[:LINES.index(name)]
         self.take_free = max(self.now, self.take_free) + 2
         latest = max(self.take_free, self.finishes[0] if len(self.finishes) == READER_QUEUE else 0)
+        self.last_take = latest
         hits = self.takeable_arrivals(self.now + 1, latest + 63, lines=higher)
         if hits:
             self.hazard('skew below 64 cycles against %s' % hits[0][0])
@@ -682,7 +698,15 @@ class FeedHandler:
         else:
             self.lose(self.next_seq, self.gap_end)
 
+    # The model makes a run of takes at once, and the design one a decision at
+    # the decoder's pace, so N reaches the gap later there and its timers start
+    # later
+    def check_lag(self, what):
+        if self.last_take - self.now > TAKE_LAG:
+            self.hazard('%s behind a run of takes' % what)
+
     def send_request(self, retry):
+        self.check_lag('request')
         count = min(self.gap_end - self.next_seq, self.req_max)
         seq = self.next_seq
         self.req_active = True
@@ -736,6 +760,7 @@ class FeedHandler:
         self.do_packet(packet)
 
     def lose(self, first, end, skip=True):
+        self.check_lag('loss')
         count = end - first
         self.bump('GAPS_LOST')
         self.bump('MSGS_LOST', count)

@@ -5,9 +5,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import fh_wire as w
 from fh_model import (ARB_WAIT, CTRL, EVENT_BASE_HI, EVENT_BASE_LO, EVENT_SEQ_LO, FRAME, HIGH_WATER, IRQ_STATUS,
-                      LOST_COUNT, LOST_FIRST_LO, MALFORMED, NEXT_SEQ_LO, OVERFLOW, OVERSIZE, REQ_MAX, REQ_RETRIES,
-                      REQ_TIMEOUT, RUNT, SESSION, SESSION_HI, SESSION_LO, STATUS, FeedHandler, ReplayServer,
-                      check_packet, decode)
+                      LOST_COUNT, LOST_FIRST_LO, MALFORMED, NEXT_SEQ_HI, NEXT_SEQ_LO, OVERFLOW, OVERSIZE, REQ_MAX,
+                      REQ_RETRIES, REQ_TIMEOUT, RUNT, SESSION, SESSION_HI, SESSION_LO, STATUS, FeedHandler,
+                      ReplayServer, check_packet, decode)
 
 SID = 0x1122334455667788
 FAILS = []
@@ -231,6 +231,19 @@ check('cascade copy in the reader queue wait', [h for _, h in cascade(take + 85)
       ['skew below 64 cycles against A'])
 check('cascade copy after the reader queue wait', cascade(take + 140).hazards, [])
 
+# A run of takes that ends at a second gap opens it later in the design
+fresh = ReplayServer(session=SID)
+fresh.copies = server.copies
+fresh.answers = {0: ('full', 1000, 0)}
+model = block(fresh)
+held = [(pkt(5 + 8 * i, 8), 0) for i in range(12)] + [(pkt(102, 1), 0)]
+for line in 'AB':
+    stream(model, line, 1000, [pkt(1, 2)])
+    back_to_back(model, line, 1200, held)
+model.run()
+check('gap behind a run of takes', sorted(set(h for _, h in model.hazards)),
+      ['gap behind a run of takes', 'request behind a run of takes'])
+
 # A decision pops A's heartbeat at N and B's copy is taken, but with the reader
 # queue full A's copy would win
 model = block(server)
@@ -240,6 +253,20 @@ back_to_back(model, 'A', 1200, [(w.heartbeat(SID, 5), 0), (pkt(5, 2), 0)])
 model.run()
 check('one head a line per decision', (model.line_count('A', 'DUP'), model.line_count('B', 'DUP')), (2, 1))
 check('take behind a duplicate is a hazard', [h for _, h in model.hazards], ['take on B behind a duplicate on A'])
+
+# A read of NEXT_SEQ_LO holds the high word for the next read of NEXT_SEQ_HI
+model = block()
+stream(model, 'A', 1000, [w.packet(SID, (1 << 32) - 3, [w.clear(1)] * 2)])
+stream(model, 'A', 5000, [w.packet(SID, (1 << 32) - 1, [w.clear(1)] * 2)])
+model.probe(3000, NEXT_SEQ_LO, 'low')
+model.probe(8000, NEXT_SEQ_HI, 'held')
+model.probe(8100, NEXT_SEQ_HI, 'live')
+model.probe(8200, NEXT_SEQ_LO, 'busy')
+model.probe(8201, NEXT_SEQ_HI, 'unknown')
+model.packet('A', 8150, w.packet(SID, (1 << 32) + 1, [w.clear(1)]))
+model.run()
+check('reads during traffic', model.probes, {'low': 0xFFFFFFFF, 'held': 0, 'live': 1, 'busy': None,
+                                             'unknown': None})
 
 # HOLD GUARD AND OVERFLOW
 
