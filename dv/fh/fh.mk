@@ -7,6 +7,7 @@ FH_CASES      ?= $(FH_ROOT)/dv/tests/cases/fh
 FH_KNOWN      ?= $(FH_ROOT)/dv/fh/tb/known_issues.txt
 FH_GEN        := $(FH_ROOT)/dv/fh/model/gen_fh_cases.py
 FH_SEED       ?= 1
+FH_GEN_SEED   ?= 1
 FH_JOBS       ?= 4
 FH_BUILD_JOBS ?= 2
 FH_VERILATOR  ?= $(or $(VERILATOR),verilator)
@@ -38,7 +39,7 @@ $(FH_BIN): $(FH_TB_SOURCES) $(FH_RTL)
 # A missing generator fails here, so no run passes on stale or absent cases
 fh-cases:
 	@test -f $(FH_GEN) || { echo "fh-cases: $(FH_GEN) not found"; exit 1; }
-	$(FH_PYTHON) $(FH_GEN)
+	$(FH_PYTHON) $(FH_GEN) --seed $(FH_GEN_SEED)
 
 fh-test: $(FH_BIN) fh-cases
 	$(FH_PYTHON) $(FH_ROOT)/dv/fh/tb/run_fh_cases.py --binary $(FH_BIN) --cases $(FH_CASES) \

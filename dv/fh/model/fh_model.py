@@ -623,11 +623,11 @@ class FeedHandler:
         for name in LINES:
             head = lines[name].head()
             if name not in popped and head is not None and head.seq <= self.next_seq < head.end:
-                # While the reader queue is full the design pops the duplicate
-                # and waits, and then the line of higher priority wins
+                # While the reader queue is full the design pops duplicates and
+                # waits, so a line of higher priority can catch up and win
                 for higher in LINES[:LINES.index(name)]:
-                    other = lines[higher].head()
-                    if higher in popped and other is not None and other.seq <= self.next_seq < other.end:
+                    other = next((desc for desc in lines[higher].descs if desc.end > self.next_seq), None)
+                    if higher in popped and other is not None and other.seq <= self.next_seq:
                         self.hazard('take on %s behind a duplicate on %s' % (name, higher))
                 self.take(lines[name], head)
                 return True

@@ -1,3 +1,4 @@
+import argparse
 import os
 import random
 import sys
@@ -110,8 +111,9 @@ class Case:
         self.knobs.update(knobs)
         self.server = ReplayServer(session=int(self.knobs['session'], 16), replay_msgs=knobs.get('replay_msgs', 8),
                                    r_valid=knobs.get('r_valid', 100))
-        slow = knobs.get('ev_ready', 100) < 100 or knobs.get('ev_stall', 0) > 0
+        slow = knobs.get('ev_ready', 100) < 100 or knobs.get('ev_stall', 0) > 0 or knobs.get('ev_every', 0) > 0
         self.model = FeedHandler(self.server, margin=margin + (8000 if slow else 0))
+        self.model.exact_reads = not slow
         self.stim = []
         self.free = {'A': 0, 'B': 0, 'R': 0}
         self.feed = Feed(self.rng)
@@ -119,6 +121,7 @@ class Case:
         self.copy_all = loose
         self.answers = []
         self.allowed = []
+        self.reads = []
         self.ran = False
 
     def write(self, cycle, addr, data):
@@ -164,12 +167,42 @@ class Case:
         return last
 
     def replay(self, cycle, payload, user=0):
-        first = max(cycle, self.free['R'])
-        last = self.model.packet('R', first, payload, user)
-        self.stim.append('P %d %d %s' % (first, user, payload.hex()))
-        self.free['R'] = last + 1
+        # The server sends it once line R is free, behind answers due before it
+        self.model.unasked(cycle, payload, user)
+        last = cycle + w.words(len(payload)) - 1
+        self.stim.append('P %d %d %s' % (cycle, user, payload.hex()))
         self.last = max(self.last, last)
         return last
+
+    # A host read during traffic, checked where the model finds the block settled
+    def read(self, cycle, addr):
+        self.reads.append((cycle, addr))
+        self.last = max(self.last, cycle)
+        self.model.probe(cycle, addr, len(self.reads) - 1)
+
+    def host_records(self):
+        # Reads go between the writes by cycle, and none may be so close to the
+        # next write that it delays it
+        writes = [record for record in self.stim if record.startswith('W ')]
+        cycles = [int(record.split()[1]) for record in writes]
+        reads = []
+        for key, (cycle, addr) in enumerate(self.reads):
+            later = [other for other in cycles if other >= cycle]
+            if later and min(later) < cycle + 40:
+                raise RuntimeError('%s: read at %d too close to a write' % (self.name, cycle))
+            value = self.model.probes.get(key)
+            reads.append((cycle, 'T %d %03x %s' % (cycle, addr, '-' if value is None else '%08x' % value)))
+        reads.sort()
+        merged, index = [], 0
+        for record in self.stim:
+            if record.startswith('W '):
+                cycle = int(record.split()[1])
+                while index < len(reads) and reads[index][0] < cycle:
+                    merged.append(reads[index][1])
+                    index += 1
+            merged.append(record)
+        merged += [record for _, record in reads[index:]]
+        return merged
 
     def answer(self, index, mode, delay=40, count=0):
         self.server.answers[index] = (mode, delay, count)
@@ -243,7 +276,7 @@ class Case:
         os.makedirs(CASE_DIR, exist_ok=True)
         stim = [HEADER]
         stim += ['K %s %s' % item for item in self.knobs.items()]
-        stim += self.stim + self.answers
+        stim += self.host_records() + self.answers
         stim += ['M %d %s' % (seq, self.feed.copies[seq].hex()) for seq in self.copies_needed()]
         stim.append('E %d' % end)
         with open(os.path.join(CASE_DIR, self.name + '.fh'), 'w') as out:
@@ -1058,6 +1091,456 @@ for number, seed in enumerate([2001, 2002, 2003, 2004, 2005, 2006]):
     CASES.append(lambda number=number, seed=seed: random_case('random_%d' % (number + 1), seed))
 
 
+# STRESS CASES
+# Long random mixes drawn from the seed on the generator's command line. As for
+# the random cases, a draw with a hazard is replaced by the next draw.
+
+STRESS_SEED = 1
+TRAFFIC_READS = ([ID, VERSION, CTRL, STATUS, FEED, NEXT_SEQ_LO, NEXT_SEQ_HI, 0x030, 0x034, ARB_WAIT, REQ_TIMEOUT,
+                  REQ_RETRIES, REQ_MAX, HIGH_WATER, 0x050, 0x054, 0x058, IRQ_STATUS, IRQ_ENABLE]
+                 + [0x01C, 0x04C, 0x160, 0x1A4, 0xFFC]
+                 + [LINE_CNT + 32 * line + 4 * index for line in range(3) for index in range(8)]
+                 + list(range(EVENTS, RESYNCS + 4, 4)))
+UNKNOWN_TYPES = [t for t in range(256) if t not in w.BODY_BYTES and t not in w.SKIPPED_TYPES]
+
+
+def stress_case(name, offset, build, attempts=100):
+    error = None
+    for attempt in range(attempts):
+        seed = (STRESS_SEED * 7919 + offset * 104729 + attempt * 31) % (1 << 31)
+        c = build(name, seed)
+        try:
+            c.run_model()
+            return c
+        except RuntimeError as caught:
+            error = caught
+            if os.environ.get('FH_GEN_VERBOSE'):
+                print(caught, file=sys.stderr)
+    raise RuntimeError('%s: no exact draw, the last %s' % (name, error))
+
+
+def stress(offset):
+    def register(build):
+        CASES.append(lambda: stress_case(build.__name__, offset, build))
+        return build
+    return register
+
+
+class Traffic:
+    # Packets of A and B by cycle, sent in cycle order once every fault is placed
+    def __init__(self, c):
+        self.c = c
+        self.items = {'A': [], 'B': []}
+
+    def put(self, line, cycle, payload, user=0):
+        self.items[line].append((cycle, len(self.items[line]), payload, user))
+
+    def send(self):
+        end = 0
+        for line, items in self.items.items():
+            for cycle, _, payload, user in sorted(items, key=lambda item: item[:2]):
+                end = max(end, self.c.send(line, cycle, payload, user))
+        return end
+
+
+def mix(c, packets, start, spacing=None, skew=0, lose_a=0.0, lose_b=0.0, lose_both=0.0, burst=3, reorder=0.0,
+        repeat=0.0, late=0.0, fault=0.0):
+    # Returns the last TLAST. spacing None sends back to back, and a pair
+    # (low, high) draws each gap.
+    rng = c.rng
+    count = len(packets)
+    slots, base = [], start + max(0, -skew)
+    for payload in packets:
+        slots.append(base)
+        if spacing is None:
+            base += w.words(len(payload))
+        elif isinstance(spacing, tuple):
+            base += rng.randrange(*spacing)
+        else:
+            base += spacing
+    lost = {'A': set(), 'B': set()}
+    for index in range(count):
+        roll = rng.random()
+        if roll < lose_both:
+            span = set(range(index, min(count, index + rng.randrange(1, burst + 1))))
+            lost['A'] |= span
+            lost['B'] |= span
+        elif roll < lose_both + lose_a:
+            lost['A'].add(index)
+        elif roll < lose_both + lose_a + lose_b:
+            lost['B'].add(index)
+    faults = [lambda p: (p, 1), lambda p: (bad_session(p), 0), lambda p: (bad_count(p), 0),
+              lambda p: (runt(p), 0), lambda p: (overrun(p), 0)]
+    traffic = Traffic(c)
+    for line, other, offset in (('A', 'B', 0), ('B', 'A', skew)):
+        order = list(range(count))
+        position = 0
+        while position < count - 1:
+            if rng.random() < reorder:
+                order[position], order[position + 1] = order[position + 1], order[position]
+                position += 1
+            position += 1
+        for position, index in enumerate(order):
+            if index in lost[line]:
+                continue
+            cycle = slots[position] + offset
+            payload, user = packets[index], 0
+            if index not in lost[other] and rng.random() < fault and w.header(payload)[2] > 0:
+                payload, user = rng.choice(faults)(payload)
+            traffic.put(line, cycle, payload, user)
+            if rng.random() < repeat:
+                traffic.put(line, cycle + 1, packets[index])
+            if rng.random() < late:
+                traffic.put(line, cycle + rng.randrange(800, 6000), packets[index])
+    return traffic.send()
+
+
+def traffic_reads(c, start, stop, count):
+    for _ in range(count):
+        c.read(c.rng.randrange(start, stop), c.rng.choice(TRAFFIC_READS))
+
+
+def settled_reads(c, start, count=6):
+    # Reads in a pause, where the model knows every value
+    for number in range(count):
+        c.read(start + 1100 + 60 * number, c.rng.choice(TRAFFIC_READS))
+
+
+def random_answers(c, count, delays, modes=('full', 'full', 'part', 'twice', 'none')):
+    for index in range(count):
+        low, high = c.rng.choice(delays)
+        c.answer(index, c.rng.choice(modes), c.rng.randrange(low, high), c.rng.randrange(1, 12))
+
+
+def long_message(rng):
+    # Bodies past one 32-byte chunk, of every kind
+    choice = rng.randrange(4)
+    if choice == 0:
+        return w.other(rng.choice(w.SKIPPED_TYPES), rng.randrange(33, 700))
+    if choice == 1:
+        return w.other(rng.choice(UNKNOWN_TYPES), rng.randrange(33, 300))
+    msg_type = rng.choice(list(w.BODY_BYTES))
+    body = rng.randrange(w.BODY_BYTES[msg_type] + 11, 400)
+    return w.message(bytes([msg_type]) + bytes(rng.randrange(256) for _ in range(body - 1)))
+
+
+def any_message(feed):
+    rng = feed.rng
+    roll = rng.random()
+    if roll < 0.5:
+        return feed.book()
+    if roll < 0.65:
+        return long_message(rng)
+    if roll < 0.75:
+        return w.other(rng.choice(UNKNOWN_TYPES), rng.randrange(6, 40), fill=rng.randrange(256))
+    if roll < 0.85:
+        msg_type = rng.choice(list(w.BODY_BYTES))
+        if w.BODY_BYTES[msg_type] == 6:
+            return w.other(rng.choice(w.SKIPPED_TYPES), 6)
+        return w.other(msg_type, rng.randrange(6, w.BODY_BYTES[msg_type]), fill=rng.randrange(256))
+    return feed.odd()
+
+
+def sized_packet(feed, size, make=None):
+    # A packet of exactly size bytes, its last message padded to fit
+    rng = feed.rng
+    make = make or any_message
+    messages, used = [], w.HDR_BYTES
+    while True:
+        msg = make(feed)
+        if used + len(msg) + 8 > size:
+            break
+        messages.append(msg)
+        used += len(msg)
+    rest = size - used
+    messages.append(w.other(rng.choice([w.TRADE, w.SYSTEM, 0x7A, w.ADD]), rest - 2))
+    return feed.packet(messages=messages)
+
+
+@stress(1)
+def stress_mix_1(name, seed):
+    return build_mix(name, seed)
+
+
+@stress(2)
+def stress_mix_2(name, seed):
+    return build_mix(name, seed)
+
+
+def build_mix(name, seed):
+    # Loss, reorder, repeats, late copies and faults on both lines, with
+    # random answers, in rounds that each end in a pause with reads
+    pick = random.Random(seed)
+    c = Case(name, seed, replay_msgs=pick.randrange(1, 17))
+    timeout = pick.choice([3000, 5000])
+    retries = pick.choice([1, 2, 3])
+    cycle = c.setup(arb_wait=pick.choice([1000, 4096]), req_timeout=timeout, req_retries=retries,
+                    req_max=pick.choice([1, 4, 16, 256]))
+    random_answers(c, 80, [(300, timeout - 700), (timeout + 500, 2 * timeout - 700)])
+    for _ in range(pick.randrange(3, 5)):
+        packets = [c.feed.heartbeat() if c.rng.random() < 0.05 else c.feed.packet(odd=0.2)
+                   for _ in range(c.rng.randrange(40, 90))]
+        skew = c.rng.choice([0, 0, 400, -700, 2500])
+        end = mix(c, packets, cycle, spacing=(100, 300), skew=skew, lose_a=0.04, lose_b=0.04, lose_both=0.02,
+                  reorder=0.03, repeat=0.03, late=0.02, fault=0.03)
+        traffic_reads(c, cycle, end, 8)
+        pause = end + timeout * (retries + 1) + 3000
+        settled_reads(c, pause - 2500)
+        cycle = pause
+    return c
+
+
+@stress(4)
+def stress_gap_retry(name, seed):
+    # Gaps on both lines over and over, with answers late, twice, partial or
+    # missing, so requests are retried and answered late or twice
+    pick = random.Random(seed)
+    c = Case(name, seed, replay_msgs=pick.randrange(2, 9))
+    timeout = 3000
+    retries = pick.randrange(2, 5)
+    cycle = c.setup(req_timeout=timeout, req_retries=retries, req_max=pick.choice([3, 8, 256]))
+    random_answers(c, 150, [(300, 2200), (3600, 5400)], modes=('full', 'part', 'twice', 'twice', 'none'))
+    for _ in range(7):
+        packets = [c.feed.packet(c.rng.randrange(1, 6)) for _ in range(30)]
+        first = c.rng.randrange(5, 20)
+        lose = set(range(first, first + c.rng.randrange(1, 4)))
+        end = c.dual(packets, cycle, spacing=c.rng.randrange(150, 250), lose_a=lose, lose_b=lose)
+        traffic_reads(c, cycle, end, 4)
+        cycle = end + timeout * (retries + 1) + 3000
+        settled_reads(c, cycle - 2500, 3)
+    return c
+
+
+@stress(5)
+def stress_r_overlap(name, seed):
+    # One line leads, so gaps on it are fetched from R while the other line's
+    # copies arrive before, between or after the answers. Unasked packets on R
+    # overlap what the lines send.
+    pick = random.Random(seed)
+    c = Case(name, seed, replay_msgs=pick.randrange(1, 6))
+    cycle = c.setup(arb_wait=800, req_timeout=9000, req_retries=2, req_max=pick.choice([2, 5, 256]))
+    random_answers(c, 60, [(300, 1500), (2500, 4000)], modes=('full', 'part', 'part', 'twice'))
+    for _ in range(4):
+        packets = [c.feed.packet(c.rng.randrange(2, 9), odd=0.2) for _ in range(50)]
+        skew = c.rng.choice([2000, 3000, -2600])
+        start = cycle
+        end = mix(c, packets, cycle, spacing=(150, 260), skew=skew, lose_a=0.06 if skew > 0 else 0.0,
+                  lose_b=0.06 if skew < 0 else 0.0, lose_both=0.015, late=0.02)
+        for _ in range(3):
+            index = c.rng.randrange(len(packets))
+            seq, count = w.header(packets[index])[1:]
+            copies = [c.feed.copies[s] for s in range(seq, seq + count) if s in c.feed.copies]
+            first = c.rng.randrange(len(copies))
+            group = copies[first:first + c.rng.randrange(1, 6)]
+            c.replay(c.rng.randrange(start, end), w.packet(SID, seq + first, group))
+        traffic_reads(c, start, end, 6)
+        cycle = end + 25000
+        settled_reads(c, cycle - 2500, 3)
+    return c
+
+
+@stress(6)
+def stress_rate_small(name, seed):
+    # Heartbeats and the smallest packets back to back on both lines at the
+    # full line rate, with bursts lost on both lines and fetched in small chunks
+    pick = random.Random(seed)
+    c = Case(name, seed, replay_msgs=pick.randrange(1, 4))
+    cycle = c.setup(req_max=pick.choice([1, 2, 5]))
+    packets = [c.feed.heartbeat() if c.rng.random() < 0.1 else c.feed.smallest() for _ in range(5000)]
+    end = mix(c, packets, cycle, lose_a=0.01, lose_b=0.01, lose_both=0.002, burst=5)
+    traffic_reads(c, cycle, end, 30)
+    return c
+
+
+@stress(7)
+def stress_max_packets(name, seed):
+    # Packets of 1,465 to 1,472 bytes back to back on both lines, answered by
+    # R in packets of up to 1,472 bytes
+    pick = random.Random(seed)
+    c = Case(name, seed, replay_msgs=64)
+    cycle = c.setup()
+    packets = [sized_packet(c.feed, c.rng.choice([1472, 1472, 1471, 1465, 1469])) for _ in range(160)]
+    end = mix(c, packets, cycle, skew=pick.choice([0, 0, 400]), lose_a=0.03, lose_b=0.03, lose_both=0.02,
+              burst=2)
+    traffic_reads(c, cycle, end, 10)
+    return c
+
+
+@stress(8)
+def stress_types_long(name, seed):
+    # Every type, unknown ones, short book messages and bodies past 32 bytes,
+    # with losses on both lines answered in small packets, so takes start
+    # inside a packet
+    pick = random.Random(seed)
+    c = Case(name, seed, replay_msgs=pick.randrange(1, 4))
+    cycle = c.setup(arb_wait=1000)
+    random_answers(c, 60, [(300, 1500)], modes=('full', 'part', 'part'))
+    packets = []
+    for _ in range(300):
+        count = c.rng.randrange(1, 13)
+        packets.append(c.feed.packet(messages=[any_message(c.feed) for _ in range(count)]))
+    end = mix(c, packets, cycle, spacing=(200, 320), skew=pick.choice([0, 2500]), lose_a=0.04, lose_b=0.02,
+              lose_both=0.02)
+    traffic_reads(c, cycle, end, 10)
+    return c
+
+
+@stress(9)
+def stress_ev_every(name, seed):
+    # The consumer is ready in one cycle of every 7, behind bursts that fill
+    # the event FIFO, with gaps on both lines fetched from R
+    c = Case(name, seed, ev_every=7, replay_msgs=8)
+    cycle = c.setup(req_timeout=100000)
+    for _ in range(3):
+        burst = [c.feed.packet(messages=[c.feed.book() for _ in range(40)]) for _ in range(5)]
+        cycle = c.dual(burst, cycle, spacing=300) + 3000
+        packets = [c.feed.packet(c.rng.randrange(1, 5), odd=0.2) for _ in range(80)]
+        end = mix(c, packets, cycle, spacing=(120, 250), lose_a=0.05, lose_b=0.05, lose_both=0.03)
+        traffic_reads(c, cycle, end, 5)
+        cycle = end + 3000
+    return c
+
+
+@stress(10)
+def stress_ev_stall(name, seed):
+    # Events stalled for 990 cycles of every 1,000, the request port ready in
+    # a fifth of cycles and R offering a beat in a third, so every buffer
+    # holds a backlog
+    c = Case(name, seed, ev_stall=990, req_ready=20, r_valid=30, replay_msgs=4)
+    cycle = c.setup(req_timeout=150000)
+    packets = [c.feed.packet(c.rng.randrange(1, 4)) for _ in range(140)]
+    end = mix(c, packets, cycle, spacing=(250, 400), lose_a=0.05, lose_b=0.05, lose_both=0.03)
+    traffic_reads(c, cycle, end, 10)
+    return c
+
+
+@stress(11)
+def stress_resync(name, seed):
+    # Rounds of traffic with a gap open, each ended by a resync, a session
+    # write that starts a new sequence space, a counter clear or a FEED change,
+    # with answers still in flight
+    pick = random.Random(seed)
+    c = Case(name, seed)
+    cycle = c.setup(req_timeout=20000)
+    random_answers(c, 40, [(300, 2500)], modes=('full', 'twice', 'none'))
+    for _ in range(8):
+        packets = [c.feed.packet(c.rng.randrange(1, 6)) for _ in range(25)]
+        first = c.rng.randrange(5, 20)
+        lose = set(range(first, first + c.rng.randrange(1, 3)))
+        end = c.dual(packets, cycle, spacing=c.rng.randrange(150, 250), lose_a=lose, lose_b=lose)
+        traffic_reads(c, cycle, end, 3)
+        action = pick.choice(['resync', 'resync', 'session', 'clear', 'feed'])
+        # A counter clear or FEED change meets no count or event, a resync may meet a gap
+        at = c.quiet(end + (3000 if action in ('clear', 'feed') else c.rng.choice([60, 150, 3000])))
+        if action == 'resync':
+            c.write(at, CTRL, CTRL_ENABLE | CTRL_RECOVER | 4)
+            c.feed.seq += c.rng.choice([0, 0, 5, 40])
+        elif action == 'session':
+            c.write(at, SESSION_HI, SID >> 32)
+            c.feed.seq = c.rng.randrange(1, max(2, c.feed.seq))
+        elif action == 'clear':
+            c.write(at, CTRL, CTRL_ENABLE | CTRL_RECOVER | 8)
+        else:
+            c.write(at, FEED, c.rng.randrange(4))
+        cycle = at + 300
+        if action in ('resync', 'session'):
+            cycle = c.throwaway(cycle)
+    return c
+
+
+@stress(12)
+def stress_timers_zero(name, seed):
+    # ARB_WAIT, REQ_TIMEOUT and REQ_RETRIES 0, so every gap is confirmed at
+    # once, requested and lost a cycle later, and the copies that close it
+    # later are duplicates
+    c = Case(name, seed)
+    cycle = c.setup(arb_wait=0, req_timeout=0, req_retries=0)
+    for index in range(60):
+        c.answer(index, 'full', c.rng.randrange(700, 1500))
+    packets = [c.feed.packet(c.rng.randrange(1, 6)) for _ in range(150)]
+    end = mix(c, packets, cycle, spacing=(420, 600), skew=2000, lose_a=0.05, lose_both=0.03, reorder=0.04)
+    traffic_reads(c, cycle, end, 10)
+    return c
+
+
+@stress(13)
+def stress_retries_max(name, seed):
+    # REQ_RETRIES 255 with a silent server: at REQ_TIMEOUT 0 each gap takes 256
+    # requests in as many cycles, and at 800 one answer between two timeouts
+    # closes a gap after 40 retries
+    c = Case(name, seed)
+    cycle = c.setup(req_timeout=0, req_retries=255)
+    for index in range(256 * 3 + 40):
+        c.answer(index, 'none')
+    packets = [c.feed.packet(c.rng.randrange(1, 4)) for _ in range(40)]
+    lose = {10, 18, 19, 30}
+    cycle = c.dual(packets, cycle, spacing=1500, lose_a=lose, lose_b=lose) + 2000
+    cycle = c.write(cycle, REQ_TIMEOUT, 800)
+    c.answer(256 * 3 + 40, 'full', 400)
+    packets = [c.feed.packet(2) for _ in range(20)]
+    c.dual(packets, cycle + 200, spacing=400, lose_a={5}, lose_b={5})
+    return c
+
+
+@stress(14)
+def stress_saturate(name, seed):
+    # Losses that take MSGS_LOST to exactly 0xFFFFFFFF and past it, and
+    # LOST_COUNT to 2^32 - 1 and 2^32. Then with RECOVER set, REQ_MAX 0xFFFF
+    # and a silent server, gaps of 2^16 - 2 to 2^32 + 3 messages, so each
+    # request's count is the gap or the 16-bit limit. Last the top of the
+    # sequence space.
+    c = Case(name, seed)
+    cycle = c.setup(ctrl=CTRL_ENABLE, arb_wait=0, req_timeout=0, event_base=(1 << 64) - 40)
+    c.feed.seq = (1 << 63) + 0xFFFFFF00
+    for jump in [(1 << 32) - 20, 7, 12, 1, 3, (1 << 32) - 1, 1 << 32]:
+        packets = [c.feed.packet(c.rng.randrange(1, 4)) for _ in range(6)]
+        cycle = c.dual(packets, cycle, spacing=200)
+        c.feed.seq += jump
+        cycle += 2500
+        settled_reads(c, cycle - 2400, 4)
+    cycle = c.write(cycle, REQ_MAX, 0xFFFF)
+    cycle = c.write(cycle, REQ_TIMEOUT, 2000)
+    cycle = c.write(cycle, REQ_RETRIES, 1)
+    cycle = c.write(cycle, CTRL, CTRL_ENABLE | CTRL_RECOVER)
+    for index in range(10):
+        c.answer(index, 'none')
+    for jump in [0xFFFE, 0xFFFF, 0x10000, 0x10001, (1 << 32) + 3]:
+        cycle = c.dual([c.feed.packet(c.rng.randrange(1, 4)) for _ in range(3)], cycle + 300, spacing=300)
+        c.feed.seq += jump
+        cycle = c.dual([c.feed.heartbeat(), c.feed.packet(2)], cycle + 300, spacing=300) + 6000
+    c.feed.seq = (1 << 64) - 30
+    packets = [c.feed.packet(4) for _ in range(5)]
+    packets.append(c.feed.packet(messages=[c.feed.book() for _ in range((1 << 64) - 1 - c.feed.seq)]))
+    c.dual(packets, cycle, spacing=200, lose_a={2}, lose_b={2, 4})
+    return c
+
+
+@stress(15)
+def stress_hold_zero(name, seed):
+    # HIGH_WATER 0, so a gap is lost the moment it opens on the leading line,
+    # before ARB_WAIT, and the lagging copies are duplicates
+    c = Case(name, seed)
+    cycle = c.setup(high_water=0, arb_wait=20000)
+    packets = [c.feed.packet(odd=0.1) for _ in range(300)]
+    end = mix(c, packets, cycle, spacing=(300, 450), skew=1500, lose_a=0.05, lose_b=0.05, reorder=0.03)
+    traffic_reads(c, cycle, end, 10)
+    return c
+
+
+@stress(16)
+def stress_timeout_sweep(name, seed):
+    # REQ_TIMEOUT from 0 to 8 with 3 retries and a silent server, one gap on
+    # both lines for each, so every gap takes 4 requests and is lost
+    c = Case(name, seed)
+    cycle = c.setup(req_timeout=0)
+    for index in range(9 * 4):
+        c.answer(index, 'none')
+    for timeout in range(9):
+        cycle = c.write(cycle, REQ_TIMEOUT, timeout)
+        packets = [c.feed.packet(c.rng.randrange(1, 4)) for _ in range(6)]
+        cycle = c.dual(packets, cycle + 200, spacing=400, lose_a={3}, lose_b={3}) + 400
+    return c
+
 # LOOSE CASES
 
 @case
@@ -1138,14 +1621,18 @@ def m3_empty_loss():
 
 
 def main():
+    global STRESS_SEED
+    parser = argparse.ArgumentParser(description='Write the feed handler cases.')
+    parser.add_argument('--seed', type=int, default=STRESS_SEED, help='seed of the stress cases')
+    STRESS_SEED = parser.parse_args().seed
     os.makedirs(CASE_DIR, exist_ok=True)
     for name in os.listdir(CASE_DIR):
         if name.endswith('.fh') or name.endswith('.exp'):
             os.remove(os.path.join(CASE_DIR, name))
     failed = []
     for build in CASES:
-        c = build()
         try:
+            c = build()
             end = c.finish()
         except RuntimeError as error:
             failed.append(str(error))

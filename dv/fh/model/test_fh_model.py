@@ -254,6 +254,13 @@ model.run()
 check('one head a line per decision', (model.line_count('A', 'DUP'), model.line_count('B', 'DUP')), (2, 1))
 check('take behind a duplicate is a hazard', [h for _, h in model.hazards], ['take on B behind a duplicate on A'])
 
+model = block(server)
+stream(model, 'A', 1000, [pkt(1, 2)])
+stream(model, 'B', 1000, [pkt(1, 2), pkt(5, 2)])
+back_to_back(model, 'A', 1200, [(w.heartbeat(SID, 5), 0), (w.heartbeat(SID, 5), 0), (pkt(5, 2), 0)])
+model.run()
+check('take behind two duplicates is a hazard', [h for _, h in model.hazards], ['take on B behind a duplicate on A'])
+
 # A read of NEXT_SEQ_LO holds the high word for the next read of NEXT_SEQ_HI
 model = block()
 stream(model, 'A', 1000, [w.packet(SID, (1 << 32) - 3, [w.clear(1)] * 2)])
