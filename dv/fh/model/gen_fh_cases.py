@@ -1417,21 +1417,23 @@ def stress_ev_stall(name, seed):
 @stress(11)
 def stress_resync(name, seed):
     # Rounds of traffic with a gap open, each ended by a resync, a session
-    # write that starts a new sequence space, a counter clear or a FEED change,
-    # with answers still in flight
+    # write that starts a new sequence space, a counter clear, a FEED change,
+    # ENABLE cleared for a while, IRQ writes or other register writes, with
+    # answers still in flight
     pick = random.Random(seed)
     c = Case(name, seed)
     cycle = c.setup(req_timeout=20000)
-    random_answers(c, 40, [(300, 2500)], modes=('full', 'twice', 'none'))
-    for _ in range(8):
+    random_answers(c, 60, [(300, 2500)], modes=('full', 'twice', 'none'))
+    for _ in range(12):
         packets = [c.feed.packet(c.rng.randrange(1, 6)) for _ in range(25)]
         first = c.rng.randrange(5, 20)
         lose = set(range(first, first + c.rng.randrange(1, 3)))
         end = c.dual(packets, cycle, spacing=c.rng.randrange(150, 250), lose_a=lose, lose_b=lose)
         traffic_reads(c, cycle, end, 3)
-        action = pick.choice(['resync', 'resync', 'session', 'clear', 'feed'])
+        action = pick.choice(['resync', 'resync', 'session', 'clear', 'feed', 'disable', 'irq', 'registers'])
         # A counter clear or FEED change meets no count or event, a resync may meet a gap
-        at = c.quiet(end + (3000 if action in ('clear', 'feed') else c.rng.choice([60, 150, 3000])))
+        quiet = action in ('clear', 'feed', 'irq', 'registers')
+        at = c.quiet(end + (3000 if quiet else c.rng.choice([60, 150, 3000])))
         if action == 'resync':
             c.write(at, CTRL, CTRL_ENABLE | CTRL_RECOVER | 4)
             c.feed.seq += c.rng.choice([0, 0, 5, 40])
@@ -1440,10 +1442,25 @@ def stress_resync(name, seed):
             c.feed.seq = c.rng.randrange(1, max(2, c.feed.seq))
         elif action == 'clear':
             c.write(at, CTRL, CTRL_ENABLE | CTRL_RECOVER | 8)
-        else:
+        elif action == 'feed':
             c.write(at, FEED, c.rng.randrange(4))
+        elif action == 'disable':
+            # The packets sent while ENABLE is clear are missed by both lines
+            c.write(at, CTRL, CTRL_RECOVER)
+            c.dual([c.feed.packet(c.rng.randrange(1, 4)) for _ in range(3)], at + 200, spacing=200)
+            at = c.quiet(at + 1000)
+            c.write(at, CTRL, CTRL_ENABLE | CTRL_RECOVER)
+        elif action == 'irq':
+            c.write(at, IRQ_STATUS, c.rng.randrange(8))
+            c.write(at + 20, IRQ_ENABLE, c.rng.randrange(8))
+        else:
+            # A SESSION_LO write waits for SESSION_HI, and EVENT_BASE no longer applies
+            c.write(at, SESSION_LO, 0x1234)
+            c.write(at + 20, SESSION_LO, SID & 0xFFFFFFFF)
+            c.write(at + 40, EVENT_BASE_LO, 77)
+            c.write(at + 60, EVENT_BASE_HI, 0)
         cycle = at + 300
-        if action in ('resync', 'session'):
+        if action in ('resync', 'session', 'disable'):
             cycle = c.throwaway(cycle)
     return c
 
@@ -1483,12 +1500,12 @@ def stress_retries_max(name, seed):
 
 
 @stress(14)
-def stress_saturate(name, seed):
+def stress_limits(name, seed):
     # Losses that take MSGS_LOST to exactly 0xFFFFFFFF and past it, and
     # LOST_COUNT to 2^32 - 1 and 2^32. Then with RECOVER set, REQ_MAX 0xFFFF
     # and a silent server, gaps of 2^16 - 2 to 2^32 + 3 messages, so each
-    # request's count is the gap or the 16-bit limit. Last the top of the
-    # sequence space.
+    # request's count is the gap or the 16-bit limit. Then the timers at their
+    # top, and last the top of the sequence space.
     c = Case(name, seed)
     cycle = c.setup(ctrl=CTRL_ENABLE, arb_wait=0, req_timeout=0, event_base=(1 << 64) - 40)
     c.feed.seq = (1 << 63) + 0xFFFFFF00
@@ -1508,6 +1525,21 @@ def stress_saturate(name, seed):
         cycle = c.dual([c.feed.packet(c.rng.randrange(1, 4)) for _ in range(3)], cycle + 300, spacing=300)
         c.feed.seq += jump
         cycle = c.dual([c.feed.heartbeat(), c.feed.packet(2)], cycle + 300, spacing=300) + 6000
+
+    # ARB_WAIT and REQ_TIMEOUT at their top: a gap on A alone is never
+    # confirmed and falls to a HIGH_WATER of 40 words, and a gap on both lines
+    # waits 30,000 cycles for its answer without a retry
+    cycle = c.write(cycle, ARB_WAIT, 0xFFFFFF)
+    cycle = c.write(cycle, REQ_TIMEOUT, 0xFFFFFF)
+    cycle = c.write(cycle, HIGH_WATER, 40)
+    packets = [c.feed.packet(8) for _ in range(8)]
+    cycle = c.dual(packets, cycle + 300, spacing=300, lose_a={2}, lose_b=set(range(2, 8))) + 2000
+    cycle = c.write(cycle, HIGH_WATER, 6144)
+    for index in range(10, 15):
+        c.answer(index, 'full', 30000)
+    packets = [c.feed.packet(c.rng.randrange(1, 4)) for _ in range(8)]
+    cycle = c.dual(packets, cycle + 300, spacing=300, lose_a={2}, lose_b={2}) + 32000
+    cycle = c.write(cycle, REQ_TIMEOUT, 2000)
     c.feed.seq = (1 << 64) - 30
     packets = [c.feed.packet(4) for _ in range(5)]
     packets.append(c.feed.packet(messages=[c.feed.book() for _ in range((1 << 64) - 1 - c.feed.seq)]))
