@@ -1258,16 +1258,7 @@ def sized_packet(feed, size, make=None):
 
 
 @stress(1)
-def stress_mix_1(name, seed):
-    return build_mix(name, seed)
-
-
-@stress(2)
-def stress_mix_2(name, seed):
-    return build_mix(name, seed)
-
-
-def build_mix(name, seed):
+def stress_mix(name, seed):
     # Loss, reorder, repeats, late copies and faults on both lines, with
     # random answers, in rounds that each end in a pause with reads
     pick = random.Random(seed)
@@ -1287,6 +1278,29 @@ def build_mix(name, seed):
         pause = end + timeout * (retries + 1) + 3000
         settled_reads(c, pause - 2500)
         cycle = pause
+    return c
+
+
+@stress(2)
+def stress_resync_storm(name, seed):
+    # CTRL.RESYNC and ENABLE cleared for a while at any cycle, in the middle of
+    # packets and of gaps. Loose, because each lands near a TLAST.
+    c = Case(name, seed, loose=True, replay_msgs=4)
+    cycle = c.setup(req_timeout=6000, req_retries=2)
+    random_answers(c, 80, [(40, 3000)])
+    packets = [c.feed.packet(c.rng.randrange(1, 9), odd=0.1) for _ in range(500)]
+    end = mix(c, packets, cycle, spacing=(40, 200), lose_a=0.03, lose_b=0.03, lose_both=0.02, reorder=0.02)
+    writes = []
+    for _ in range(12):
+        at = c.rng.randrange(cycle, end)
+        if c.rng.random() < 0.7:
+            writes.append((at, CTRL_ENABLE | CTRL_RECOVER | 4))
+        else:
+            writes.append((at, CTRL_RECOVER))
+            writes.append((at + c.rng.randrange(30, 600), CTRL_ENABLE | CTRL_RECOVER))
+    for at, value in sorted(writes):
+        c.write(at, CTRL, value)
+    c.allowed = [NEXT_SEQ_LO, NEXT_SEQ_HI, STATUS]
     return c
 
 
