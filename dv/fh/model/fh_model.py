@@ -69,6 +69,7 @@ REQ_LATENCY = 2
 EDGE = 40
 READ_LATENCY = 8  # cycles from a take to its first event
 READER_QUEUE = 4
+READ_WORDS = 4  # words the reader takes a cycle
 TAKE_LAG = 64  # cycles the design's last take may trail the model's
 SETTLED = 1000  # quiet cycles before a read during traffic has one value
 
@@ -649,8 +650,11 @@ class FeedHandler:
 
     def take(self, line, head):
         self.check_skew(line.name)
-        # The reader frees a packet's words as the decoder walks it, a message a cycle
-        self.decode_free = max(self.now + READ_LATENCY, self.decode_free) + head.count
+        # The reader frees a packet's words as the decoder walks it, a message a
+        # cycle, and it reads no more than 4 words a cycle, which long messages
+        # make the slower of the two
+        walk = max(head.count, -(-head.words // READ_WORDS))
+        self.decode_free = max(self.now + READ_LATENCY, self.decode_free) + walk
         self.finishes.append(self.decode_free)
         line.pop(self.now, self.decode_free)
         self.deliver(head, self.next_seq - head.seq)

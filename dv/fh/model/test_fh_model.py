@@ -231,6 +231,13 @@ check('cascade copy in the reader queue wait', [h for _, h in cascade(take + 85)
       ['skew below 64 cycles against A'])
 check('cascade copy after the reader queue wait', cascade(take + 140).hazards, [])
 
+# The reader's 4 words a cycle, not the message walk, times a packet of one
+# long message
+model = block()
+last = model.packet('A', 1000, w.packet(SID, 1, [w.other(w.TRADE, 1400)]))
+model.run()
+check('reader rate bounds a long packet', model.decode_free, last + 8 + 45)
+
 # A run of takes that ends at a second gap opens it later in the design
 fresh = ReplayServer(session=SID)
 fresh.copies = server.copies
