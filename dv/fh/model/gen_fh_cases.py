@@ -1383,8 +1383,7 @@ def stress_max_packets(name, seed):
 @stress(8)
 def stress_types_long(name, seed):
     # Every type, unknown ones, short book messages and bodies past 32 bytes,
-    # with losses on both lines answered in small packets, so takes start
-    # inside a packet
+    # with losses answered in packets of 1 to 3 messages
     pick = random.Random(seed)
     c = Case(name, seed, replay_msgs=pick.randrange(1, 4))
     cycle = c.setup(arb_wait=1000)
