@@ -355,8 +355,8 @@ class FeedHandler:
         heapq.heappush(self.queue, (cycle, self.order, kind, data))
         self.order += 1
 
-    def write(self, cycle, addr, data):
-        self.push(cycle + WRITE_LATENCY, 'write', (addr, data))
+    def write(self, cycle, addr, data, strobe=0xF):
+        self.push(cycle + WRITE_LATENCY, 'write', (addr, data, strobe))
 
     def packet(self, line, first, payload, user=0, keep=None):
         last = first + words(len(payload)) - 1
@@ -437,11 +437,21 @@ class FeedHandler:
     # REGISTER WRITES
 
     def do_write(self, data):
-        addr, value = data
+        addr, value, strobe = data
         addr &= 0xFFC
         self.last_activity = max(self.last_activity, self.now)
         if self.in_reset:
             return
+        # Byte lanes with a low strobe keep the register's bytes, and write no
+        # ones to IRQ_STATUS. The low words of the 64-bit registers are held
+        # whole, so the model takes no partial write of them.
+        lanes = sum(0xFF << 8 * lane for lane in range(4) if strobe >> lane & 1)
+        if addr == IRQ_STATUS:
+            value &= lanes
+        elif strobe != 0xF:
+            if addr in WIDE_LOW or addr == EVENT_BASE_HI:
+                raise ValueError('partial write of a 64-bit register at %03x' % addr)
+            value = self.read(addr) & ~lanes | value & lanes
         if addr == CTRL:
             enable = bool(value & CTRL_ENABLE)
             if enable and not self.enable:

@@ -124,9 +124,10 @@ class Case:
         self.reads = []
         self.ran = False
 
-    def write(self, cycle, addr, data):
-        self.stim.append('W %d %03x %08x' % (cycle, addr, data))
-        self.model.write(cycle, addr, data)
+    def write(self, cycle, addr, data, strobe=0xF):
+        record = 'W %d %03x %08x' % (cycle, addr, data)
+        self.stim.append(record if strobe == 0xF else record + ' %x' % strobe)
+        self.model.write(cycle, addr, data, strobe)
         self.last = max(self.last, cycle)
         return cycle + 20
 
@@ -1443,9 +1444,10 @@ def stress_resync(name, seed):
         lose = set(range(first, first + c.rng.randrange(1, 3)))
         end = c.dual(packets, cycle, spacing=c.rng.randrange(150, 250), lose_a=lose, lose_b=lose)
         traffic_reads(c, cycle, end, 3)
-        action = pick.choice(['resync', 'resync', 'session', 'clear', 'feed', 'disable', 'irq', 'registers'])
+        action = pick.choice(['resync', 'resync', 'session', 'clear', 'feed', 'disable', 'irq', 'registers',
+                              'strobes'])
         # A counter clear or FEED change meets no count or event, a resync may meet a gap
-        quiet = action in ('clear', 'feed', 'irq', 'registers')
+        quiet = action in ('clear', 'feed', 'irq', 'registers', 'strobes')
         at = c.quiet(end + (3000 if quiet else c.rng.choice([60, 150, 3000])))
         if action == 'resync':
             c.write(at, CTRL, CTRL_ENABLE | CTRL_RECOVER | 4)
@@ -1466,6 +1468,19 @@ def stress_resync(name, seed):
         elif action == 'irq':
             c.write(at, IRQ_STATUS, c.rng.randrange(8))
             c.write(at + 20, IRQ_ENABLE, c.rng.randrange(8))
+        elif action == 'strobes':
+            # Writes with lanes whose strobe is low, which those lanes ignore:
+            # CTRL clearing ENABLE or pulsing RESYNC without byte 0, IRQ_STATUS
+            # ones without byte 0, and a SESSION_HI write without any lane,
+            # which still resyncs
+            c.write(at, CTRL, CTRL_RECOVER | 4 | 8, c.rng.choice([0x0, 0x2, 0xE]))
+            c.write(at + 20, IRQ_STATUS, 7, 0xE)
+            c.write(at + 40, ARB_WAIT, 0xAB0000 | c.rng.randrange(1 << 16), 0x3)
+            c.write(at + 60, REQ_TIMEOUT, 0x553A98, 0x3)
+            c.write(at + 80, HIGH_WATER, 0x00FF1C00, 0x2)
+            c.write(at + 100, FEED, 3, 0x2)
+            c.write(at + 120, SESSION_HI, 0xFFFFFFFF, 0x0)
+            c.feed.seq += c.rng.choice([0, 5])
         else:
             # A SESSION_LO write waits for SESSION_HI, and EVENT_BASE no longer applies
             c.write(at, SESSION_LO, 0x1234)
@@ -1473,7 +1488,7 @@ def stress_resync(name, seed):
             c.write(at + 40, EVENT_BASE_LO, 77)
             c.write(at + 60, EVENT_BASE_HI, 0)
         cycle = at + 300
-        if action in ('resync', 'session', 'disable'):
+        if action in ('resync', 'session', 'disable', 'strobes'):
             cycle = c.throwaway(cycle)
     return c
 

@@ -378,6 +378,19 @@ model.run()
 check('irq cleared by a one', model.read(IRQ_STATUS), 0)
 check('counter clear', model.line_count('A', MALFORMED), 0)
 
+# Lanes with a low strobe are ignored, and SESSION_HI resyncs whatever its strobes
+model = block(ARB_WAIT=0x123456)
+model.write(500, IRQ_STATUS, 0)
+stream(model, 'A', 1000, [w.packet(SID, 1, [book(1)], count=2)])
+model.write(2000, CTRL, 0, 0xE)
+model.write(2020, IRQ_STATUS, 7, 0xE)
+model.write(2040, ARB_WAIT, 0xFFFFFF, 0x2)
+model.write(2060, SESSION_HI, 0xFFFFFFFF, 0x0)
+model.run()
+check('strobes', (model.read(CTRL), model.read(IRQ_STATUS), model.read(ARB_WAIT), model.read(SESSION_HI)),
+      (3, 2, 0x12FF56, SID >> 32))
+check('a SESSION_HI write without lanes resyncs', model.counts['RESYNCS'], 2)
+
 model = block()
 stream(model, 'A', 1000, [pkt(1, 2)])
 model.reset(2000, 20)

@@ -314,7 +314,8 @@ module qlb_fh_tb;
         traffic_read(writes[i]);
         continue;
       end
-      u_host.write(writes[i].addr, writes[i].data, $sformatf("expected line %0d", writes[i].line));
+      u_host.write(writes[i].addr, writes[i].data, $sformatf("expected line %0d", writes[i].line),
+                   writes[i].strb);
       if (restarts_lines(writes[i])) restarts++;
     end
     writes_done = 1'b1;

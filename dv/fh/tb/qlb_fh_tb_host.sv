@@ -52,7 +52,8 @@ module qlb_fh_tb_host (
   // WRITE
   // Address and data are each offered after their own random gap, so either can
   // come first. AWADDR[1:0] is random, because the block ignores it.
-  task automatic write(input logic [11:0] addr, input logic [31:0] data, input string what);
+  task automatic write(input logic [11:0] addr, input logic [31:0] data, input string what,
+                       input logic [3:0] strb = 4'hf);
     int address_gap;
     int data_gap;
     bit address_done;
@@ -69,7 +70,7 @@ module qlb_fh_tb_host (
     o_awaddr      = addr;
     o_awaddr[1:0] = 2'(random.next());
     o_wdata       = data;
-    o_wstrb       = 4'hf;
+    o_wstrb       = strb;
     waited        = 0;
     forever begin
       o_awvalid = !address_done && waited >= address_gap;

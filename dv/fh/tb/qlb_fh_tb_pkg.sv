@@ -92,6 +92,7 @@ package qlb_fh_tb_pkg;
     logic [11:0] addr;
     logic [31:0] data;
     int          line;
+    logic [3:0]  strb;
     bit          read;   // a T record, a read in the order of the writes
     bit          check;  // the read must return data
   } write_t;
@@ -258,11 +259,16 @@ package qlb_fh_tb_pkg;
       end
 
       "W": begin
-        ok = words.size() == 4 && decimal(words[1], number[0]);
+        ok = (words.size() == 4 || words.size() == 5) && decimal(words[1], number[0]);
         ok = ok && hex(words[2], 12, wide);
         write.addr = wide[11:0];
         ok = ok && hex(words[3], 32, wide);
         write.data = wide[31:0];
+        write.strb = 4'hf;
+        if (ok && words.size() == 5) begin
+          ok = hex(words[4], 4, wide);
+          write.strb = wide[3:0];
+        end
         write.cycle = longint'(number[0]);
         write.line = line;
         write.read = 1'b0;
@@ -280,6 +286,7 @@ package qlb_fh_tb_pkg;
         write.data = wide[31:0];
         write.cycle = longint'(number[0]);
         write.line = line;
+        write.strb = 4'h0;
         write.read = 1'b1;
         if (ok) writes.push_back(write);
       end
@@ -478,7 +485,11 @@ package qlb_fh_tb_pkg;
     longint unsigned value;
     value = reset_value;
     foreach (writes[i]) begin
-      if (!writes[i].read && writes[i].addr[11:2] == addr[11:2]) value = 64'(writes[i].data & mask);
+      if (!writes[i].read && writes[i].addr[11:2] == addr[11:2]) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (writes[i].strb[lane]) value[8*lane+:8] = writes[i].data[8*lane+:8] & mask[8*lane+:8];
+        end
+      end
     end
     return value;
   endfunction
