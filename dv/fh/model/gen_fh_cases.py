@@ -957,8 +957,8 @@ def m2_resync_floor():
 
 @case
 def retry_answered_twice():
-    # The first answer lands after the timeout, so the retry is answered too
-    # and its copy behind the first one is a duplicate on R
+    # The first answer lands after the timeout and after the retry's answer,
+    # which is taken, so the first answer is a duplicate on R
     c = Case('retry_answered_twice', 171)
     cycle = c.setup(req_timeout=3000)
     c.answer(0, 'full', 4500)
