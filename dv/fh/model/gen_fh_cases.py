@@ -1115,8 +1115,6 @@ def stress_case(name, offset, build, attempts=100):
             return c
         except RuntimeError as caught:
             error = caught
-            if os.environ.get('FH_GEN_VERBOSE'):
-                print(caught, file=sys.stderr)
     raise RuntimeError('%s: no exact draw, the last %s' % (name, error))
 
 
