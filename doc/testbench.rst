@@ -921,7 +921,9 @@ and valid, and ``o_irq``), and that the payload of a valid beat, read data and
 write responses are known. It also checks that the control outputs are known
 after the first edge with reset asserted. A run that sends no event, receives
 no level beat or reads no register fails, and so does one in which the
-register-file model prints an assertion message.
+register-file model prints an assertion message. Its AXI4-Lite host tasks
+(``dv/xcheck/qlb_xcheck_host.svh``) are included by the feed handler's
+four-state testbench too.
 
 Icarus 13 does not parse the RTL, even with ``-g2012``. It stops on assignment
 patterns with member names, packed-array parameters and part-selects of a

@@ -16,6 +16,8 @@ XC_MODEL     := $(wildcard $(XC_ROOT)/dv/model/*.py)
 XC_RTL       := $(wildcard $(XC_ROOT)/rtl/*/*.sv) $(XC_ROOT)/rtl/qlb.f
 XC_TB        := $(wildcard $(XC_ROOT)/dv/tb/*.sv) $(XC_ROOT)/dv/tb/qlb_tb.f $(XC_ROOT)/dv/tb/qlb_tb.vlt
 XC_XTB       := $(XC_ROOT)/dv/xcheck/qlb_xcheck_tb.sv
+XC_XHOST     := $(XC_ROOT)/dv/xcheck/qlb_xcheck_host.svh
+XC_XFLAGS    := -g2012 -I$(XC_ROOT)/dv/xcheck
 XC_MACRO     := $(XC_ROOT)/dv/asap7/fakeregfile_128x64.sv
 XC_SIMLIB     = $(shell $(XC_YOSYS)-config --datdir)/simlib.v
 
@@ -119,14 +121,14 @@ $(XC_BUILD)/xcheck/rtl.v: $(XC_RTL) $(XC_ROOT)/dv/xcheck/xcheck.mk
 	$(XC_YOSYS) -q -l $(@D)/elab.log -p "read_slang -DQLB_REDUCED -DSYNTHESIS -F $(XC_ROOT)/rtl/qlb.f \
 	  --top qlb_top; proc -noopt; write_verilog -noattr $@"
 
-$(XC_BUILD)/xcheck/rtl.vvp: $(XC_XTB) $(XC_BUILD)/xcheck/rtl.v
-	$(XC_IVERILOG) -g2012 -o $@ -s qlb_xcheck_tb $^ $(XC_SIMLIB) > $(@D)/rtl_compile.log 2>&1 \
+$(XC_BUILD)/xcheck/rtl.vvp: $(XC_XTB) $(XC_BUILD)/xcheck/rtl.v $(XC_XHOST)
+	$(XC_IVERILOG) $(XC_XFLAGS) -o $@ -s qlb_xcheck_tb $(filter-out %.svh,$^) $(XC_SIMLIB) > $(@D)/rtl_compile.log 2>&1 \
 	  || { tail -20 $(@D)/rtl_compile.log; exit 1; }
 
-$(XC_RUN)/$(XC_GL_NAME).vvp: $(XC_XTB) $(GL_NETLIST) $(XC_MACRO)
+$(XC_RUN)/$(XC_GL_NAME).vvp: $(XC_XTB) $(GL_NETLIST) $(XC_MACRO) $(XC_XHOST)
 	@test -n "$(FLOW_HOME)" || { echo "xcheck-gl: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(@D)
-	$(XC_IVERILOG) -g2012 -o $@ -s qlb_xcheck_tb $^ $(XC_GL_CELLS) > $(@D)/$(XC_GL_NAME)_compile.log 2>&1 \
+	$(XC_IVERILOG) $(XC_XFLAGS) -o $@ -s qlb_xcheck_tb $(filter-out %.svh,$^) $(XC_GL_CELLS) > $(@D)/$(XC_GL_NAME)_compile.log 2>&1 \
 	  || { tail -20 $(@D)/$(XC_GL_NAME)_compile.log; exit 1; }
 
 # The RTL run is repeated only when its design, testbench or case changes, so the

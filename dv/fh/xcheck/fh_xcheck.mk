@@ -27,6 +27,8 @@ FX_TB_LIST   := $(addprefix $(FX_ROOT)/dv/fh/tb/,$(filter-out qlb_fh_tb_cover.sv
 FX_TB        := $(FX_TB_LIST) $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.f $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.vlt \
                 $(FX_DIR)/qlb_fh_gl_beats.sv
 FX_XTB       := $(FX_DIR)/qlb_fh_xcheck_tb.sv
+FX_XHOST     := $(FX_ROOT)/dv/xcheck/qlb_xcheck_host.svh
+FX_XFLAGS    := -g2012 -I$(FX_ROOT)/dv/xcheck
 FX_MACRO     := $(FX_ROOT)/dv/asap7/fakeregfile_128x64.sv
 FX_SIMLIB     = $(shell $(FX_YOSYS)-config --datdir)/simlib.v
 FX_CHECK     := $(FX_PYTHON) $(FX_DIR)/check_fh_beats.py
@@ -140,14 +142,14 @@ $(FX_RUN)/rtl.v: $(FX_RTL) $(FX_DIR)/fh_xcheck.mk
 	$(FX_YOSYS) -q -l $(@D)/elab.log -p "read_slang -DQLB_REDUCED -DSYNTHESIS -F $(FX_ROOT)/rtl/qlb_fh.f \
 	  --top qlb_fh_top; proc -noopt; write_verilog -noattr $@"
 
-$(FX_RUN)/rtl.vvp: $(FX_XTB) $(FX_RUN)/rtl.v
-	$(FX_IVERILOG) -g2012 -o $@ -s qlb_fh_xcheck_tb $^ $(FX_SIMLIB) > $(@D)/rtl_compile.log 2>&1 \
+$(FX_RUN)/rtl.vvp: $(FX_XTB) $(FX_RUN)/rtl.v $(FX_XHOST)
+	$(FX_IVERILOG) $(FX_XFLAGS) -o $@ -s qlb_fh_xcheck_tb $(filter-out %.svh,$^) $(FX_SIMLIB) > $(@D)/rtl_compile.log 2>&1 \
 	  || { tail -20 $(@D)/rtl_compile.log; exit 1; }
 
-$(FX_RUN)/$(FX_GL_NAME).vvp: $(FX_XTB) $(FH_GL_NETLIST) $(FX_MACRO)
+$(FX_RUN)/$(FX_GL_NAME).vvp: $(FX_XTB) $(FH_GL_NETLIST) $(FX_MACRO) $(FX_XHOST)
 	@test -n "$(FLOW_HOME)" || { echo "fh-xcheck-gl: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(@D)
-	$(FX_IVERILOG) -g2012 -o $@ -s qlb_fh_xcheck_tb $^ $(FX_GL_CELLS) > $(@D)/$(FX_GL_NAME)_compile.log 2>&1 \
+	$(FX_IVERILOG) $(FX_XFLAGS) -o $@ -s qlb_fh_xcheck_tb $(filter-out %.svh,$^) $(FX_GL_CELLS) > $(@D)/$(FX_GL_NAME)_compile.log 2>&1 \
 	  || { tail -20 $(@D)/$(FX_GL_NAME)_compile.log; exit 1; }
 
 # The RTL run is repeated only when its design, testbench or case changes, so the

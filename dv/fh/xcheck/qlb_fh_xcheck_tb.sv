@@ -431,77 +431,7 @@ module qlb_fh_xcheck_tb;
   endtask
 
   // HOST
-  task automatic host_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data);
-    bit aw_pending;
-    bit w_pending;
-    bit aw_fire;
-    bit w_fire;
-    bit b_fire;
-    int waited;
-    awvalid    = 1'b1;
-    awaddr     = addr;
-    wvalid     = 1'b1;
-    wdata      = data;
-    wstrb      = 4'hf;
-    bready     = 1'b1;
-    aw_pending = 1'b1;
-    w_pending  = 1'b1;
-    waited     = 0;
-    forever begin
-      @(negedge clk);
-      aw_fire = aw_pending && awready === 1'b1;
-      w_fire  = w_pending && wready === 1'b1;
-      b_fire  = bvalid === 1'b1;
-      next_edge();
-      if (aw_fire) begin
-        awvalid    = 1'b0;
-        aw_pending = 1'b0;
-      end
-      if (w_fire) begin
-        wvalid    = 1'b0;
-        w_pending = 1'b0;
-      end
-      if (b_fire) break;
-      if (++waited > WAIT_LIMIT) begin
-        fail($sformatf("write of %h not answered", addr));
-        finish();
-      end
-    end
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    bready  = 1'b0;
-    writes++;
-  endtask
-
-  task automatic host_read(input logic [AXIL_ADDR_W-1:0] addr);
-    bit ar_pending;
-    bit ar_fire;
-    bit r_fire;
-    int waited;
-    arvalid    = 1'b1;
-    araddr     = addr;
-    rready     = 1'b1;
-    ar_pending = 1'b1;
-    waited     = 0;
-    forever begin
-      @(negedge clk);
-      ar_fire = ar_pending && arready === 1'b1;
-      r_fire  = rvalid === 1'b1;
-      next_edge();
-      if (ar_fire) begin
-        arvalid    = 1'b0;
-        ar_pending = 1'b0;
-      end
-      if (r_fire) break;
-      if (++waited > WAIT_LIMIT) begin
-        fail($sformatf("read of %h not answered", addr));
-        finish();
-      end
-    end
-    arvalid = 1'b0;
-    rready  = 1'b0;
-    reads++;
-  endtask
+  `include "qlb_xcheck_host.svh"
 
   // Writes start no earlier than their cycle, and the reads follow the end
   // cycle, once the lines are done.
