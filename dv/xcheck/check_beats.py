@@ -36,8 +36,8 @@ def read_beats(path, failures):
     return lines
 
 
-def tally(lines):
-    counts = dict.fromkeys(KINDS, 0)
+def tally(lines, kinds):
+    counts = dict.fromkeys(kinds, 0)
     for line in lines:
         kind = line.split(' ', 1)[0]
         if kind in counts:
@@ -46,7 +46,7 @@ def tally(lines):
 
 
 def format_counts(counts):
-    return ' '.join(f'{kind}={counts[kind]}' for kind in KINDS)
+    return ' '.join(f'{kind}={count}' for kind, count in counts.items())
 
 
 def parse(line, path, number, failures):
@@ -69,7 +69,7 @@ def parse(line, path, number, failures):
 
 # RTL AGAINST NETLIST
 
-def compare_runs(reference_path, run_path):
+def compare_runs(reference_path, run_path, kinds):
     failures = Failures()
     reference = read_beats(reference_path, failures)
     run = read_beats(run_path, failures)
@@ -86,8 +86,8 @@ def compare_runs(reference_path, run_path):
             shorter, longer = (reference, run) if len(reference) < len(run) else (run, reference)
             failures.fail(f'{len(reference)} beat lines in {reference_path}, {len(run)} in {run_path}, '
                           f'first extra line {len(shorter) + 1}: {longer[len(shorter)]}', True)
-    print(f'figure beats compared {format_counts(tally(reference))}')
-    print(f'figure beats run {format_counts(tally(run))}')
+    print(f'figure beats compared {format_counts(tally(reference, kinds))}')
+    print(f'figure beats run {format_counts(tally(run, kinds))}')
     if failures.count:
         print(f'RESULT FAIL beats differ, errors={failures.count}')
         return 1
@@ -509,7 +509,7 @@ def check_model(beats_path, case):
         failures.fail(f'{len(sent)} events in the stimulus, {len(events)} accepted, first difference at '
                       f'event {first + 1}', True)
 
-    counts = tally(lines)
+    counts = tally(lines, KINDS)
     print(f'figure checked level_beats={level_check.received} deltas={delta_check.received} '
           f'delta_beats={counts["dlt"]} reads={counts["rd"]} writes={counts["wr"]} events={counts["ev"]}')
     if delta_check.received:
@@ -533,7 +533,7 @@ def main():
     model.add_argument('case', help='case files without their extension')
     args = parser.parse_args()
     if args.command == 'same':
-        return compare_runs(args.reference, args.run)
+        return compare_runs(args.reference, args.run, KINDS)
     return check_model(args.beats, args.case)
 
 

@@ -4,14 +4,13 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'xcheck'))
 
-import check_beats  # noqa: E402
 from check_beats import Failures, compare_runs, expected_lines, read_beats  # noqa: E402
 
 # Fields are fixed-width hex or decimal, so an unknown bit (x or z) does not parse.
 LAYOUT = {'ev': 'dhhhb', 'req': 'dhb', 'rb': 'db', 'rd': 'dhhhb', 'wr': 'dhhb', 'irq': 'db', 'rst': 'db',
           'end': 'd'}
-# The run comparison counts the feed handler's kinds of line
-check_beats.KINDS = ('ev', 'req', 'rb', 'rd', 'wr', 'irq', 'rst')
+# Kinds counted when two runs are compared
+KINDS = ('ev', 'req', 'rb', 'rd', 'wr', 'irq', 'rst')
 
 IRQ_STATUS = 0x060
 IRQ_ENABLE = 0x064
@@ -135,7 +134,7 @@ def main():
     model.add_argument('case', help='case files without their extension')
     args = parser.parse_args()
     if args.command == 'same':
-        return compare_runs(args.reference, args.run)
+        return compare_runs(args.reference, args.run, KINDS)
     return check_model(args.beats, args.case)
 
 
