@@ -11,8 +11,9 @@ own and can be used without ``qlb_top``. This note fixes what is seen at its
 ports and registers, in enough detail to build a reference model from it.
 
 Sizes are those of the full-size build unless stated. The reduced build
-(``QLB_REDUCED``) has 512-word buffers on every line and changes nothing else
-that is seen at the ports, apart from the limits derived from the buffer size.
+(``QLB_REDUCED``) has 512-word buffers on every line and a 4-entry event FIFO.
+It changes nothing else that is seen at the ports, apart from the limits
+derived from the buffer size and the earlier backpressure of the smaller FIFO.
 
 Clock and reset
 ---------------
