@@ -117,6 +117,14 @@ the held counts of A and B. It opens, confirms and closes the gap from
 ``o_req`` and asks for losses with ``i_lose``. It reports GAP_OPEN,
 GAP_CONFIRMED and one pulse for each request, retry and recovered gap.
 
+The request fields come from a three-stage pipeline on N and G, so a request
+can leave no sooner than 3 cycles after either has changed. The progress timer
+therefore runs 3 cycles longer after a confirmation or a move of N, and the
+request they send leaves before the first timeout, down to a REQ_TIMEOUT of 1.
+A retry finds the fields settled and leaves in the next cycle, and one that
+falls due in the cycle of a request is sent next. Retries that fall due while a
+request waits for ``i_req_tready`` are sent as one.
+
 Reader and decoder
 ------------------
 

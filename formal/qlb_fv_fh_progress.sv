@@ -6,7 +6,8 @@ module qlb_fv_fh_progress
 #(
     parameter int COUNT_W = 40,  // cycle counts, wide enough for the largest bound
     parameter int SLACK = 16,  // latency allowed on each bound
-    parameter int TOTAL_SLACK = 32
+    parameter int TOTAL_SLACK = 32,
+    parameter int REQ_LAG = 3  // late first timeout after a confirmation or a move of N
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,
@@ -173,7 +174,8 @@ module qlb_fv_fh_progress
   // Recovery follows the gap at the heads with a fixed lag. The decision
   // flags it by the 4th cycle, the gap opens by the 5th, and from then on the
   // wait, the progress timer and the retries left add up to the cycles still
-  // allowed. These invariants carry the induction.
+  // allowed, the timer up to REQ_LAG cycles more. These invariants carry the
+  // induction.
   cycles_t wait_norm;
   cycles_t stall_room;
   cycles_t lose_cycles_r;
@@ -220,11 +222,11 @@ module qlb_fv_fh_progress
       ((32'(i_wait_left) < 32'(wait_norm)) && (cycles_t'(i_wait_left) + gap_cycles <= wait_norm + 4));
   assign confirmed_ok = !live || !i_gap_confirmed || (gap_cycles <= stall_cycles + wait_norm + 5);
   assign timers_ok = !live || !i_gap_confirmed || !i_recover_en || i_lose || (gap_cycles < 2) ||
-      ((i_retries_left <= i_req_retries) && (32'(i_progress_left) < 32'(timeout_norm)) &&
+      ((i_retries_left <= i_req_retries) && (32'(i_progress_left) < 32'(timeout_norm) + REQ_LAG) &&
       (stall_cycles + cycles_t'(i_progress_left) +
-      cycles_t'(i_retries_left) * timeout_norm <= stall_room + 2));
+      cycles_t'(i_retries_left) * timeout_norm <= stall_room + 2 + cycles_t'(REQ_LAG)));
   assign lose_ok = (lose_cycles <= 2) && (!live || !i_gap_confirmed || !i_lose ||
-      (stall_cycles <= stall_room + 2 + lose_cycles));
+      (stall_cycles <= stall_room + 2 + cycles_t'(REQ_LAG) + lose_cycles));
 
   // ASSERTIONS
   a_held_ahead :

@@ -43,6 +43,7 @@ module qlb_fh_recover
 
   localparam int DESC_LIMIT = LINE_WORDS / 4 * 3 / 4;  // three quarters of the descriptor FIFO
   localparam int FRESH_W = 2;  // change history, one cycle short of the request pipeline
+  localparam int REQ_LAG = FRESH_W + 1;  // cycles from a change of N or G to fresh request fields
 
   // Request beat
   typedef struct packed {
@@ -52,6 +53,14 @@ module qlb_fh_recover
 
   function automatic timer_t timer_load(timer_t cycles);
     return (cycles == '0) ? '0 : cycles - 1'b1;
+  endfunction
+
+  // The timer load of a confirmation or a move of N, REQ_LAG cycles longer and
+  // saturating
+  function automatic timer_t progress_load(timer_t cycles);
+    timer_t base;
+    base = timer_load(cycles);
+    return (base > timer_t'('1) - timer_t'(REQ_LAG)) ? '1 : base + timer_t'(REQ_LAG);
   endfunction
 
   // GAP
@@ -132,12 +141,17 @@ module qlb_fh_recover
   assign retry      = timeout && (retries_left_r != '0);
   assign give_up    = timeout && (retries_left_r == '0);
 
+  // The first timeout after a confirmation or a move of N comes REQ_LAG cycles
+  // late, so the request that they send leaves ahead of it even at a
+  // REQ_TIMEOUT of 1. A retry finds the fields fresh and leaves the next cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       progress_left_r <= '0;
       retries_left_r  <= '0;
     end else begin
-      if (confirm || (recovering && (i_moved || waiting)) || retry) begin
+      if (confirm || (recovering && (i_moved || waiting))) begin
+        progress_left_r <= progress_load(i_req_timeout);
+      end else if (retry) begin
         progress_left_r <= timer_load(i_req_timeout);
       end else if (recovering && (progress_left_r != '0)) begin
         progress_left_r <= progress_left_r - 1'b1;
@@ -243,8 +257,9 @@ module qlb_fh_recover
       req_due_retry_r <= 1'b0;
       req_end_valid_r <= 1'b0;
     end else if (issue) begin
-      req_due_r       <= 1'b0;
-      req_due_retry_r <= 1'b0;
+      // A retry in the cycle of an issue is the next request
+      req_due_r       <= retry;
+      req_due_retry_r <= retry;
       req_end_valid_r <= 1'b1;
     end else begin
       req_due_r       <= req_due_r || next_chunk || retry;
