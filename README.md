@@ -301,7 +301,7 @@ column.
 | a backlog of 3,000 cycles at full line rate held behind a gap | drains while both lines keep arriving | drained exactly, no drop | make fh-test (drain_behind_gap, fh3_lead_loss) |
 | request after confirmation | within 4 cycles | 3 cycles | make fh-test (answer_late) |
 | confirmation after opening, one line, ARB_WAIT 2,000 | within ARB_WAIT + 16 | 2,000 cycles | make fh-test (gap_one_line) |
-| longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,001 cycles | make fh-test (answer_none) |
+| longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,003 cycles | make fh-test (answer_none) |
 | unit testbenches | every case passes | 33 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
 | netlist at the reduced size | | 82,923 cells with 18 register-file tiles | make fh-gl-synth |
 | control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles on both (134 events, 1 request, 60 reads, all as the model expects), and 244 beat lines of the netlist the same as the RTL run's, cycle included | make fh-xcheck-rtl, make fh-xcheck-gl |
