@@ -178,14 +178,14 @@ fh-xcheck-gl: fh-xcheck-rtl $(FX_RUN)/$(FX_GL_NAME).vvp $(FX_CASES)/done
 
 # PLANTED GATE FAULT
 # A deliberate test bug in a copy of the netlist: one cell becomes another of the
-# same inputs. The default is the NAND2 that gives bit 0 of the event FIFO's
-# output (order ID bit 0 of o_ev_tdata), made a NOR2, so every event whose two
-# selected terms differ changes. The target passes only when fh-xcheck-gl fails
-# with a differing beat.
+# same inputs. The default is the OA21 that gives bit 0 of the event FIFO's
+# output (order ID bit 0 of o_ev_tdata), made an AO21, so an event changes
+# whenever the gate's A1 and A2 agree and B differs from them. The target
+# passes only when fh-xcheck-gl fails with a differing beat.
 FH_FAULT_MODULE  ?= qlb_fifo$$qlb_fh_top.u_decode.u_event_fifo
-FH_FAULT_CELL    ?= _19215_
-FH_FAULT_FROM    ?= NAND2x1_ASAP7_75t_R
-FH_FAULT_TO      ?= NOR2x1_ASAP7_75t_R
+FH_FAULT_CELL    ?= _3782_
+FH_FAULT_FROM    ?= OA21x2_ASAP7_75t_R
+FH_FAULT_TO      ?= AO21x2_ASAP7_75t_R
 FX_FAULT_NETLIST := $(FX_RUN)/fault_netlist.v
 
 $(FX_FAULT_NETLIST): $(FX_SYNTH_NETLIST) $(FX_DIR)/fh_xcheck.mk
