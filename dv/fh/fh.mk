@@ -1,7 +1,7 @@
 # FEED HANDLER TESTS
 FH_DIR        := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 FH_ROOT       := $(abspath $(FH_DIR)/../..)
-FH_BUILD      := $(FH_ROOT)/$(BUILD)/fh_tb
+FH_BUILD      := $(abspath $(BUILD))/fh_tb
 FH_BIN        := $(FH_BUILD)/obj/Vqlb_fh_tb
 FH_CASES      ?= $(FH_ROOT)/dv/tests/cases/fh
 FH_KNOWN      ?= $(FH_ROOT)/dv/fh/tb/known_issues.txt
@@ -50,7 +50,7 @@ fh-case: $(FH_BIN)
 	$(FH_BIN) +case=$(CASE) +cases=$(FH_CASES) $(FH_RUN_ARGS)
 
 # FEED HANDLER COVERAGE
-FH_COV_BUILD   := $(FH_ROOT)/$(BUILD)/fh_cov
+FH_COV_BUILD   := $(abspath $(BUILD))/fh_cov
 FH_COV_BIN     := $(FH_COV_BUILD)/obj/Vqlb_fh_tb
 FH_COV_DIR     := $(FH_ROOT)/dv/fh/cov
 FH_COV_POINTS  := $(FH_ROOT)/dv/fh/tb/qlb_fh_tb_cover.sv

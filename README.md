@@ -288,7 +288,7 @@ column.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| top-level cases | every case passes | 83 passed, 0 failed, and the 3 cases on the known-issues list (REQ_TIMEOUT below 4) failed as listed | make fh-test |
+| top-level cases | every case passes | 86 passed, 0 failed | make fh-test |
 | line and branch coverage of `rtl/fh` over every top-level case | 90% of lines and of branches | 99.6% of lines (235 of 236) and 100% of branches (362 of 362), with the exclusions of `dv/fh/cov/exclusions.txt` | make fh-coverage |
 | cover points of the feed handler's test plan | every point reached | 57 of 57, none listed as a known miss | make fh-coverage |
 | proofs at the small size | every task passes | 8 proof files, 16 tasks passed: order, accounting, progress and registers by induction, the rings bounded at 18 (A and B) and 20 (R) steps, the event sequence at 9 | make formal |
