@@ -240,8 +240,12 @@ with no wait between them. A progress timer starts at the confirmation and
 restarts whenever N moves, and the budget of REQ_RETRIES retries is restored
 whenever N moves. When REQ_TIMEOUT cycles pass without N moving, one retry is
 used, [N, N + min(G - N, REQ_MAX)) is requested again, and the timer starts
-over. A request waits while ``i_req_tready`` is low. REQUESTS counts every
-request and RETRIES the ones sent by a timeout.
+over. The first timeout after the confirmation or a move of N comes 3 cycles
+later than REQ_TIMEOUT, so the request sent then has left before a retry can
+fall due, even at a REQ_TIMEOUT of 1. A request waits while ``i_req_tready`` is
+low, and a retry that falls due while a request is still waiting is sent as
+that request. REQUESTS counts every request that leaves and RETRIES the ones
+sent by a timeout.
 
 A gap is declared lost:
 
