@@ -3,22 +3,25 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 20
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 20
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
-# Line R at 16 words with TREADY, where the ring wraps within the depth. The
-# prove task takes the message walk and the session verdict of the line check
-# as free, which only adds drops and stores.
+# Line R at its 16 words with TREADY. The prove task takes verdicts of the
+# line check as free as fh_ring does.
 [script]
-read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb_fh.f qlb_fv_fh_ring.sv qlb_fv_fh_line_harness.sv --top qlb_fv_fh_line_harness -G WORDS=16 -G HAS_READY=1
+prove: read_slang -DQLB_SMALL -DFORMAL -DFV_LEMMAS -F rtl/qlb_fh.f qlb_fv_fh_ring.sv qlb_fv_fh_line_harness.sv --top qlb_fv_fh_line_harness -G WORDS=16 -G HAS_READY=1
+cover: read_slang -DQLB_SMALL -DFORMAL -F rtl/qlb_fh.f qlb_fv_fh_ring.sv qlb_fv_fh_line_harness.sv --top qlb_fv_fh_line_harness -G WORDS=16 -G HAS_READY=1
 prep -top qlb_fv_fh_line_harness
-prove: cutpoint w:u_line.u_check.malformed w:u_line.u_check.session
+prove: cutpoint w:u_line.u_check.extra_msg w:u_line.u_check.short_msg w:u_line.u_check.end_ok w:u_line.u_check.count_ok w:u_line.u_check.session
+prove: memory_map
+opt_clean
+prove: splitcells
 prove: opt_clean
 
 [files]

@@ -194,8 +194,24 @@ module qlb_fv_fh_ring
   c_drop_reused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) dropped_r && word_write);
 
-  // A ring of A or B wraps beyond the depth of its cover task
+  // Both need the writer to go round the ring, which a 64-word ring of A or B
+  // does beyond the depth of its bounded cover task
 `ifndef FV_NO_WRAP
+  // A word written again in the second or third cycle after the read-done
+  // that released it, the earliest that the late free pointer allows
+  logic [2:0] released_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r <= '0;
+    end else begin
+      released_r <= {released_r[1:0], owned_r && !queued_r && taken_r && i_read_done
+          && (dones_r == take_count_t'(1))};
+    end
+  end
+
+  c_reuse_after_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (|released_r[2:1]) && word_write);
   c_wrap_unread :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       owned_r && !queued_r && taken_r && (owner_first_r == word) && behind_write);
