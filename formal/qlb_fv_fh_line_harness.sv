@@ -130,7 +130,6 @@ module qlb_fv_fh_line_harness
   m_reader_room :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) room_ok);
 
-
 `ifdef FV_LEMMAS
   // INDUCTION INVARIANTS
   // Every pointer of the line lies within one ring of the late free pointer,
@@ -209,6 +208,8 @@ module qlb_fv_fh_line_harness
         <= dist_t'(ptr_t'(u_line.first_word - u_line.popped_end_r)));
   endfunction
 
+  // RAM words as entry_t of qlb_fh_line_desc packs them, the first word
+  // above the length
   always_comb begin
     for (int j = 0; j < DESC_DEPTH; j++) begin
       ram_first[j] = u_line.u_desc.u_desc_ram.mem_r[j][PKT_LEN_W+:PTR_W];

@@ -212,6 +212,7 @@ module qlb_fv_fh_ring
 
   c_reuse_after_read :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (|released_r[2:1]) && word_write);
+
   c_wrap_unread :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       owned_r && !queued_r && taken_r && (owner_first_r == word) && behind_write);
