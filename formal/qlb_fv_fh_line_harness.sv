@@ -130,6 +130,10 @@ module qlb_fv_fh_line_harness
   m_reader_room :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) room_ok);
 
+  // A descriptor that waits in the descriptor RAM, behind a full prefetch
+  c_desc_ram :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_line.u_desc.ram_write);
+
 `ifdef FV_LEMMAS
   // INDUCTION INVARIANTS
   // Every pointer of the line lies within one ring of the late free pointer,
