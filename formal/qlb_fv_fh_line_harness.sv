@@ -220,9 +220,9 @@ module qlb_fv_fh_line_harness
       ram_len[j]   = u_line.u_desc.u_desc_ram.mem_r[j][PKT_LEN_W-1:0];
     end
     for (int j = 0; j < 2; j++) begin
-      prefetch_len[j]     = u_line.u_desc.prefetch_r[u_line.u_desc.prefetch_rd_r + 1'(j)].head.len;
-      prefetch_end[j]     = u_line.u_desc.prefetch_r[u_line.u_desc.prefetch_rd_r + 1'(j)].last_end;
-      prefetch_addr[j]    = u_line.u_desc.prefetch_r[u_line.u_desc.prefetch_rd_r + 1'(j)].head.addr;
+      prefetch_len[j]  = u_line.u_desc.prefetch_r[u_line.u_desc.prefetch_rd_r + 1'(j)].head.len;
+      prefetch_end[j]  = u_line.u_desc.prefetch_r[u_line.u_desc.prefetch_rd_r + 1'(j)].last_end;
+      prefetch_addr[j] = u_line.u_desc.prefetch_r[u_line.u_desc.prefetch_rd_r + 1'(j)].head.addr;
     end
   end
 
@@ -268,10 +268,10 @@ module qlb_fv_fh_line_harness
 
     // RAM words from the read pointer on
     for (int j = 0; j < DESC_DEPTH; j++) begin
-      slot   = desc_addr_t'(j);
+      slot     = desc_addr_t'(j);
       previous = slot - 1'b1;
-      held   = (desc_ptr_t'(desc_addr_t'(slot - desc_addr_t'(u_line.u_desc.ram_rd_ptr_r))) < ram_used)
-          || (ram_used == desc_ptr_t'(DESC_DEPTH));
+      held     = (desc_ptr_t'(desc_addr_t'(slot - desc_addr_t'(u_line.u_desc.ram_rd_ptr_r)))
+          < ram_used) || (ram_used == desc_ptr_t'(DESC_DEPTH));
       if (held) begin
         desc_chain_ok = desc_chain_ok && fits(ram_first[j], ram_len[j]);
         if (slot == desc_addr_t'(u_line.u_desc.ram_rd_ptr_r)) begin
