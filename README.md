@@ -340,7 +340,7 @@ says whether it misses one of the customer's requirements.
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
 | No layout of the feed handler | yes, the plan's 450 MHz after routing at the reduced size | The feed handler is timed before placement only (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). `make pnr-qlb_fh_top` lays it out whole but has not been run. At the reduced size it has 79,257 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), past the 40,000 cells up to which a block is laid out whole. A quarter of them are the decoder's 16-entry event FIFO in flops, and no large part shrinks with the buffer sizes (see `syn/README.rst`). |
-| Ring ownership and the event sequence are proved to a depth | no, the proofs state their depths | `fh_ring` is bounded at 18 steps, short of the 64 beats that a 64-word ring of line A or B needs to wrap, so ownership across a wrap of those rings is checked only by the same checker in simulation, on six words of every ring. The 16-word ring of R wraps within the 20 steps of `fh_ring_r`. `fh_evseq` is bounded at 9 steps, and a full event FIFO is reached only in its cover task and in simulation. abc pdr left the ring proofs undecided after 8 minutes. The ring proofs take the line check's walk and session verdicts as free, and the event sequence proof assumes the reader's chunk framing (see `formal/README.rst`). |
+| Ring ownership of lines A and B and the event sequence are proved to a depth | no, the proofs state their depths | `fh_ring` and `fh_ring_r` prove ring ownership by k-induction on the line unit at 16 words, without and with TREADY, so across any number of wraps, with invariants of the line's pointers, descriptor queue and outstanding takes that the same induction proves. The 64-word ring of lines A and B is proved only to 18 steps (task `bmc` of `fh_ring`), short of the 64 beats that a wrap needs at that size, where the wrap is checked by the 16-word induction of the same unit and by the same checker in simulation. `fh_evseq` is bounded at 9 steps. In the reduced build (task `reduced`) the 4-entry event FIFO fills at step 7, inside the proof, but the 16-entry FIFO of the small and full-size builds fills only in the cover task and in simulation. The ring proofs take the line check's walk and session verdicts as free, and the event sequence proof assumes the reader's chunk framing (see `formal/README.rst`). |
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
 | Rules the top-level host cannot reach | no | The top-level host writes all four byte lanes and reads the registers after the drain, a low word before its high word, so the hold of a 64-bit high word, write strobes, and a counter clear or IRQ clear meeting a count are tested only by `make unit-fh_cfg` and the `fh_regs` proof. The register unit testbench was written after the register mutants had survived the top-level cases, from the register rules of the interface note. No top-level cover point shows a register read meeting a write of the same register. Two CTRL branches with a low byte-0 strobe and line R's overflow drop, which R never makes because it lowers TREADY instead, are the coverage points left unreached. |
