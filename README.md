@@ -187,7 +187,7 @@ reference model.
 | order table at the reduced size | | 43,625 cells with 20 macros, with a 16-entry rebuild add queue | make pnr-synth-qlb_order_table |
 | reduced-size cases on the RTL | | 2 passed, 0 failed (reduced_basic: 216 level beats, 138 deltas, 10,721 cycles; reduced_slide: 3 slides, 141 level beats, worst slide 74 cycles) | make reduced-test |
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
-| netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros, and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
+| netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). qlb_cfg closes: 12,190 of 12,190 nets routed, 0 violations, setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps at WC and BC (12,052 cells, utilization 41.3%, 1 h 17 min, 5.1 GB). qlb_best closes: 25,876 of 25,876 nets routed, 0 violations, setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps at WC and BC (25,545 cells, 2 macros, utilization 41.5%, 2 h 8 min, 9.7 GB). qlb_delta closes: 27,641 of 27,641 nets routed, 0 violations, setup 596.7 and 1,185.8 ps, hold 85.3 and 15.5 ps at WC and BC (27,243 cells, 6 macros, utilization 40.6%, 2 h 17 min, 10.0 GB). The other three units have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_delta |
 | CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 33 min 34 s on the 8-core machine with nothing else running (232 min of processor time), with the feed handler's coverage, proofs and deliberate test bugs added: 76 and 71 passed, 0 failed, 44 proof tasks passed, 60 of 61 test bugs killed and 1 waived, and every other target passed. A run beside the last 23 minutes of a layout took 40 min 49 s | .ci/run |
@@ -282,6 +282,7 @@ reset).
 | make fh-sys | the feed handler into `qlb_top`, both at the reduced size, against both models |
 | make model | the two Murphi models of arbitration and recovery (outside CI, Debian package rumur) |
 | make synth SYN_TOP=qlb_fh_top | ASAP7 synthesis and pre-placement timing of the feed handler at full size, or of one of its units (outside CI) |
+| make pnr-qlb_fh_decode, make pnr-qlb_fh_arb, ... | layout of one unit of the feed handler at the reduced size, from the project's layout config and SDC, with `qlb_fh_line_r` for line R (outside CI, see `syn/README.rst`) |
 
 Every figure below was measured on this tree by the target in its last
 column.
@@ -311,6 +312,7 @@ column.
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
 | worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 809.9 ps (arbiter), 915.1 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers) | make synth SYN_TOP=qlb_fh_<unit> |
 | feed handler at full size | at least 222 ps at 450 MHz | 730.8 ps (line R, from `i_r_tdata` to its TREADY), 110,108 cells and 216 register-file tiles, every unit at 730.8 ps or more | make synth SYN_TOP=qlb_fh_top |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_fh_decode closes: 22,598 of 22,598 nets routed, 0 violations, setup 268.7 and 1,190.8 ps, hold 104.0 and 50.7 ps at WC and BC (22,409 cells, utilization 40.6%, 2 h 14 min, 8.6 GB). qlb_fh_arb closes: 5,732 of 5,732 nets, 0 violations, setup 569.7 and 971.7 ps, hold 91.3 and 42.2 ps (5,258 cells, 43.1%, 18 min, 3.3 GB). qlb_fh_recover closes: 3,873 of 3,873 nets, 0 violations, setup 1,043.0 and 1,457.1 ps, hold 63.9 and 32.2 ps (3,639 cells, 43.0%, 13 min, 2.7 GB). The other four units have no result (see the known issues) | make pnr-qlb_fh_decode, make pnr-qlb_fh_arb, make pnr-qlb_fh_recover |
 
 ## Known issues
 
@@ -332,14 +334,14 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for five units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) is 241,852 cells with 50 register-file macros (make gl-synth), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` closes on the release RTL (make pnr-qlb_cfg, 1 h 17 min, 5.1 GB). The first run of `qlb_best` on the release RTL routed every net with no DRC violation and met setup at both corners, but missed hold at BC by 1.7 ps on a flop feeding its leaf tile's write address (2 h 21 min, 9.8 GB). With hold repaired to a 20 ps margin the second run closes, with 9.7 ps of hold slack at BC (make pnr-qlb_best, 2 h 8 min, 9.7 GB). `qlb_delta` closes at its first attempt in this config (make pnr-qlb_delta, 2 h 17 min, 10.0 GB). A run of `qlb_sched` was stopped in its detailed route, which could not finish in the time it had (439.6 ps of setup slack after global route). The order table, scheduler and ladder have no finished layout. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for five units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros before the order table's rebuild add queue was cut to 16 entries at that size (make gl-synth, not rerun since), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` closes on the release RTL (make pnr-qlb_cfg, 1 h 17 min, 5.1 GB). The first run of `qlb_best` on the release RTL routed every net with no DRC violation and met setup at both corners, but missed hold at BC by 1.7 ps on a flop feeding its leaf tile's write address (2 h 21 min, 9.8 GB). With hold repaired to a 20 ps margin the second run closes, with 9.7 ps of hold slack at BC (make pnr-qlb_best, 2 h 8 min, 9.7 GB). `qlb_delta` closes at its first attempt in this config (make pnr-qlb_delta, 2 h 17 min, 10.0 GB). A run of `qlb_sched` was stopped in its detailed route, which could not finish in the time it had (439.6 ps of setup slack after global route). A third run of `qlb_ladder`, on the release RTL in this config, was stopped in its detailed route after 1 h 16 min, with 9,426 violations after the first iteration and 5,259 at 60% of the second (387.4 ps of setup slack after global route, 12.0 GB), because it could not have finished in the time it had, so the ladder needs more room around its 18 tiles. The order table is now 43,625 cells at the reduced size with a 16-entry rebuild add queue (make pnr-synth-qlb_order_table), down from 59,887. The order table, scheduler and ladder have no finished layout. See `syn/README.rst`. |
 | RAM wire share is scaled, not measured, at full size | no | After routing at the reduced size, `qlb_best`'s leaf RAMs lost at most 90 ps (read data) and `qlb_delta`'s RAMs at most 106 ps (parameter read data), 327 ps (parameter write data) and 134 ps (last-delta address). Scaled by the square root of the full-size tile count, the delta's parameter write data keeps 330 ps of its 1,933.5 ps before placement, the smallest margin, so no RAM path was re-registered (see `syn/README.rst`). No full-size array has been placed. The ladder's figures are from global route only: address and enable nets lost 320 to 610 ps, write data at most 379 ps and read data at most 242 ps. |
 
 ### Feed handler
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| No layout of the feed handler | yes, the plan's 450 MHz after routing at the reduced size | The feed handler is timed before placement only (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). `make pnr-qlb_fh_top` lays it out whole but has not been run. At the reduced size it has 79,257 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), past the 40,000 cells up to which a block is laid out whole. A quarter of them are the decoder's 16-entry event FIFO in flops, and no large part shrinks with the buffer sizes (see `syn/README.rst`). |
+| The feed handler is laid out in part | yes, the plan's 450 MHz after routing at the reduced size | At the reduced size the whole feed handler has 64,285 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), with its event FIFO cut to 4 entries there, past the 40,000 cells up to which a block is laid out whole, because the decoder, the registers and the lines keep their logic at every buffer size. It is therefore laid out unit by unit, and the target of a whole layout below 40,000 cells is missed with that figure. `qlb_fh_decode`, `qlb_fh_arb` and `qlb_fh_recover` close at their first attempts (268.7 ps of setup slack at WC is the smallest). The runs of `qlb_fh_cfg` and `qlb_fh_line` were lost in their detailed routes when the build machine's disk filled up, and `qlb_fh_reader` and `qlb_fh_line_r` have not been run. No path between units is timed after routing. The whole feed handler is timed before placement (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). See `syn/README.rst`. |
 | Ring ownership of lines A and B and the event sequence are proved to a depth | no, the proofs state their depths | `fh_ring` and `fh_ring_r` prove ring ownership by k-induction on the line unit at 16 words, without and with TREADY, so across any number of wraps, with invariants of the line's pointers, descriptor queue and outstanding takes that the same induction proves. The 64-word ring of lines A and B is proved only to 18 steps (task `bmc` of `fh_ring`), short of the 64 beats that a wrap needs at that size, where the wrap is checked by the 16-word induction of the same unit and by the same checker in simulation. `fh_evseq` is bounded at 9 steps. In the reduced build (task `reduced`) the 4-entry event FIFO fills at step 7, inside the proof, but the 16-entry FIFO of the small and full-size builds fills only in the cover task and in simulation. The ring proofs take the line check's walk and session verdicts as free, and the event sequence proof assumes the reader's chunk framing (see `formal/README.rst`). |
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
