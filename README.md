@@ -366,5 +366,5 @@ says whether it misses one of the customer's requirements.
 | The order-table unit test does not see where a build starts after a clear ended the one before | no | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
 | The walk cases cannot see the add queue's depth | no | The slide walk cases aim at the rebuild add queue from the ports, and only walk_clear_queued is built to clear its book while the queue is full. Nothing at the ports shows the depth, so the full and empty queue and its epoch drops are checked directly by `make unit-ot_addq`. |
 | Interface rules the top-level host cannot drive | no | The host model writes all four byte lanes with address and data together and never backpressures a response, and the model has no cycles. Write strobes, split address and data, `o_irq`'s value, and a count or IRQ source meeting its clear are therefore tested by `make unit-ingress_cfg` and the `cfg_count` proof, and counter saturation and GUARD = 0 by the `cfg_count` and `guard` proofs only. SLIDE_STATUS bits 16 and 23:20 are not followed by the model and are masked in every read. A level with more than 65,535 orders or a quantity of 2^48 or more has no test. |
-| make mutants | no | With 4 jobs both tables ran in 1,178 s in CI beside the other targets (876 s for `qlb_top`'s table alone before the feed handler's joined). The unit builds take most of each mutant's 19 to 155 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| make mutants | no | With one job a core both tables ran in 529 s in `.ci/run` beside the other targets (1,178 s with 4 jobs before). The unit builds take most of each mutant's 19 to 155 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
 | Some cover points use fixed windows | no | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
