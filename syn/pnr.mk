@@ -2,7 +2,7 @@
 # The block is past 260,000 cells even at the reduced size, so the stock flow
 # lays it out unit by unit from syn/pnr/config.mk, each unit as its own top
 # with the block's SDC. PNR_UNITS picks the units, largest RAM count first.
-# The feed handler is past 40,000 cells at the reduced size too (79,257 from
+# The feed handler is past 40,000 cells at the reduced size too (64,285 from
 # make pnr-synth-qlb_fh_top), so it is laid out unit by unit in the same way.
 # Its R line is the line unit with the ready output, from the same RTL.
 PNR_QLB_UNITS := qlb_ladder qlb_delta qlb_best qlb_sched qlb_ingress qlb_cfg qlb_mid_log qlb_order_table

@@ -190,7 +190,7 @@ reference model.
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). qlb_cfg closes: 12,190 of 12,190 nets routed, 0 violations, setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps at WC and BC (12,052 cells, utilization 41.3%, 1 h 17 min, 5.1 GB). qlb_best closes: 25,876 of 25,876 nets routed, 0 violations, setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps at WC and BC (25,545 cells, 2 macros, utilization 41.5%, 2 h 8 min, 9.7 GB). qlb_delta closes: 27,641 of 27,641 nets routed, 0 violations, setup 596.7 and 1,185.8 ps, hold 85.3 and 15.5 ps at WC and BC (27,243 cells, 6 macros, utilization 40.6%, 2 h 17 min, 10.0 GB). The other three units have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_delta |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 30 min 23 s on the 8-core machine with nothing else running (227 min of processor time): 76 and 86 top-level cases passed, 0 failed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived (529 s), and every other target passed | .ci/run |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 28 min 22 s on the CI machine, and 30 min 23 s on the 8-core build machine with nothing else running (227 min of processor time): 76 and 86 top-level cases passed, 0 failed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived (529 s), and every other target passed | .ci/run |
 
 ## Formal proofs
 
@@ -347,7 +347,6 @@ says whether it misses one of the customer's requirements.
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
 | Rules the top-level host cannot reach | no | The top-level host writes all four byte lanes and reads the registers after the drain, a low word before its high word, so the hold of a 64-bit high word, write strobes, and a counter clear or IRQ clear meeting a count are tested only by `make unit-fh_cfg` and the `fh_regs` proof. The register unit testbench was written after the register mutants had survived the top-level cases, from the register rules of the interface note. No top-level cover point shows a register read meeting a write of the same register. Two CTRL branches with a low byte-0 strobe and line R's overflow drop, which R never makes because it lowers TREADY instead, are the coverage points left unreached. |
 | The feed handler's netlist runs two cases | no | `make fh-gl-test` runs one case (loss_both_recover) and `make fh-xcheck-gl` one short case (xcheck_basic, 4,869 cycles, because Icarus runs the netlist at about 16 cycles a second). Resets under traffic, resyncs, drops other than FRAME, overflow, the hold guard, timeouts and retries are not run on the netlist. `make fh-xcheck-rtl` runs the RTL as Yosys elaborates it, so a front-end fault common to it and synthesis is caught only by the model check. The measure probes of the testbench resolve on the netlist only because synthesis keeps the hierarchy. |
-| CI runs at its aim | no | `bash .ci/run` took 30 min 23 s on the 8-core machine with nothing else running, against the aim of 30 minutes, with 227 min of processor time. On the CI machine the last run took 39 min 8 s before the coverage chain got its own make and the mutants their own cores, and that machine has been slower than this one. |
 | The decoder double pop is covered at its input | no | The cover point flags a packet whose last message spans two chunk ends at the decoder's chunk input, which shows that the stimulus makes the case, not the cycle in which the decoder pops twice. |
 | A packet ahead on R holds the answers behind it | no, the interface note states it | A head on R whose sequence is above N is held, so a packet sent unasked far ahead on R keeps the answers queued behind it from being taken. By the rules of the interface note, a gap below it then closes only through late copies on A or B or as a loss after the retries, and N passing the held head makes it a duplicate. |
 | A session change can count a lost range | no, the plan asks for it | After a SESSION_HI write, a new baseline above the old N counts [old N, baseline) as lost, although the new session's sequences do not continue the old ones. |
