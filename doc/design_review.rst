@@ -436,8 +436,9 @@ interface note and became a directed test.
 Feed handler closure
 --------------------
 
-The proofs, the netlist runs and the deliberate test bugs of the feed handler
-gave these. Each changed the interface note or the RTL, or added a test.
+The proofs, the netlist runs, the deliberate test bugs and the stress cases of the
+feed handler gave these. Each changed the interface note or the RTL, or added a
+test.
 
 .. list-table::
    :header-rows: 1
@@ -474,6 +475,16 @@ gave these. Each changed the interface note or the RTL, or added a test.
        run with SESSION at its reset value.
      - make unit-fh_cfg, make fh-test (line_slot_unmapped, session_reset),
        make formal-fh_regs
+   * - REQ_TIMEOUT 0 to 3 with a silent server. The recovery unit sent fewer
+       requests than timeouts, because a retry that fell due in the cycle of a
+       request was dropped, and the first retries after a confirmation merged
+       into the request that the confirmation made.
+     - medium
+     - A retry that falls due in the cycle of a request becomes the next
+       request, and the first timeout after a confirmation or a move of N
+       starts 3 cycles later. The interface note states both rules.
+     - make fh-test (stress_timeout_sweep, stress_timers_zero,
+       stress_retries_max), make formal-fh_progress
 
 Runs behind the tables
 ----------------------
