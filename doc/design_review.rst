@@ -436,9 +436,9 @@ interface note and became a directed test.
 Feed handler closure
 --------------------
 
-The proofs, the netlist runs, the deliberate test bugs and the stress cases of the
-feed handler gave these. Each changed the interface note or the RTL, or added a
-test.
+The proofs, the netlist runs, the deliberate test bugs and the stress cases
+of the feed handler gave these. Each changed the interface note or the RTL, or
+added a test.
 
 .. list-table::
    :header-rows: 1
