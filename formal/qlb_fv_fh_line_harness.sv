@@ -1,6 +1,7 @@
 // Feed handler line buffer with free beats, pops, takes and read-done pulses, for the ownership proof.
 module qlb_fv_fh_line_harness
   import qlb_fh_pkg::*;
+  import qlb_fv_fh_ring_pkg::*;
 #(
     parameter  int WORDS     = LINE_WORDS,
     parameter  bit HAS_READY = 1'b0,
@@ -144,18 +145,11 @@ module qlb_fv_fh_line_harness
   localparam int DESC_DEPTH = WORDS / NUM_BANKS;
   localparam int DESC_PTR_W = $clog2(DESC_DEPTH) + 1;
   localparam int OUT_DEPTH = TAKE_DEPTH + 2;
-  localparam int WORD_LANE_W = $clog2(KEEP_W);
   localparam int DIST_W = PTR_W + 1;
-  localparam int SPAN_W = PKT_LEN_W - WORD_LANE_W + 1;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [DIST_W-1:0] dist_t;
-  typedef logic [SPAN_W-1:0] span_t;
   typedef logic [DESC_PTR_W-1:0] desc_ptr_t;
-
-  function automatic span_t span_of(pkt_len_t len);
-    return span_t'(len[PKT_LEN_W-1:WORD_LANE_W]) + span_t'(len[WORD_LANE_W-1:0] != '0);
-  endfunction
 
   // A span of at most one ring, so that a distance plus a span fits DIST_W
   function automatic logic span_ok(pkt_len_t len);

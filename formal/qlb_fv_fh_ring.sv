@@ -3,6 +3,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module qlb_fv_fh_ring
   import qlb_fh_pkg::*;
+  import qlb_fv_fh_ring_pkg::*;
 #(
     parameter  int WORDS      = LINE_WORDS,
     parameter  int CHECK_WORD = 0,                  // word checked in simulation
@@ -33,23 +34,16 @@ module qlb_fv_fh_ring
   localparam int DESC_DEPTH = WORDS / NUM_BANKS;
   localparam int DESC_W = $clog2(DESC_DEPTH) + 2;
   localparam int TAKE_W = 4;
-  localparam int WORD_LANE_W = $clog2(KEEP_W);
-  localparam int SPAN_W = PKT_LEN_W - WORD_LANE_W + 1;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [DESC_W-1:0] desc_count_t;
   typedef logic [TAKE_W-1:0] take_count_t;
-  typedef logic [SPAN_W-1:0] span_t;
-
-  function automatic span_t words_of(pkt_len_t len);
-    return span_t'(len[PKT_LEN_W-1:WORD_LANE_W]) + span_t'(len[WORD_LANE_W-1:0] != '0);
-  endfunction
 
   // Whether a packet of len bytes from word first holds the checked word
   function automatic logic holds(addr_t word, addr_t first, pkt_len_t len);
     addr_t offset;
     offset = word - first;
-    return 32'(offset) < 32'(words_of(len));
+    return 32'(offset) < 32'(span_of(len));
   endfunction
 
   // CHECKED WORD

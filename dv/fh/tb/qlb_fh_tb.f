@@ -9,4 +9,4 @@ qlb_fh_tb_measure.sv
 qlb_fh_tb.sv
 qlb_fh_tb_cover.sv
 -y ../../../formal qlb_fh_tb_bind_arb.sv
--y ../../../formal qlb_fh_tb_bind_line.sv
+-y ../../../formal ../../../formal/qlb_fv_fh_ring_pkg.sv qlb_fh_tb_bind_line.sv

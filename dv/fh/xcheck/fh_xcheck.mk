@@ -20,9 +20,9 @@ FX_MODEL     := $(wildcard $(FX_ROOT)/dv/fh/model/*.py) $(FX_DIR)/gen_fh_xcheck_
 FX_RTL       := $(wildcard $(FX_ROOT)/rtl/fh/*.sv $(FX_ROOT)/rtl/common/*.sv $(FX_ROOT)/rtl/asap7/*.sv) \
                 $(FX_ROOT)/rtl/qlb_fh.f
 # The cover points and the bound formal checkers reach nets inside the RTL that
-# a netlist does not keep, so both Verilator builds leave them out and differ
-# only in the design.
-FX_TB_LIST   := $(addprefix $(FX_ROOT)/dv/fh/tb/,$(filter-out qlb_fh_tb_cover.sv qlb_fh_tb_bind_%.sv,\
+# a netlist does not keep, so both Verilator builds leave them and the files of
+# formal/ out and differ only in the design.
+FX_TB_LIST   := $(addprefix $(FX_ROOT)/dv/fh/tb/,$(filter-out qlb_fh_tb_cover.sv qlb_fh_tb_bind_%.sv ../../../formal/%,\
                 $(filter %.sv,$(shell cat $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.f))))
 FX_TB        := $(FX_TB_LIST) $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.f $(FX_ROOT)/dv/fh/tb/qlb_fh_tb.vlt \
                 $(FX_DIR)/qlb_fh_gl_beats.sv
