@@ -44,11 +44,10 @@ module qlb_fh_tb_cover
     input logic                        i_count_request,
     input logic                        i_count_retry,
     input logic                        i_count_recovered,
-    // READER AND DECODER
-    input logic                        i_chunk_valid,
-    input chunk_t                      i_chunk,
+    // DECODER
     input logic                        i_count_skipped,
     input logic                        i_count_unknown,
+    input logic                        i_double_pop,  // head and the chunk behind it popped
     input logic                        i_ev_fifo_full
 );
 
@@ -186,55 +185,6 @@ module qlb_fh_tb_cover
   assign desc_over = (i_held_desc[LINE_A] > held_t'(DESC_LIMIT))
       || (i_held_desc[LINE_B] > held_t'(DESC_LIMIT));
 
-  // WINDOW GEOMETRY
-  // A message that ends a packet and starts before its last 32-byte boundary
-  // spans the ends of two chunks, so both leave the decoder's window when it is
-  // walked. The walk is followed from the length fields at the chunk port.
-  logic [PKT_LEN_W:0] position_r;  // packet bytes seen
-  logic [PKT_LEN_W:0] position_nxt;
-  logic [PKT_LEN_W:0] message_r;  // start of the next message
-  logic [PKT_LEN_W:0] message_nxt;
-  logic [PKT_LEN_W:0] last_start_r;  // start of the message that ends at message_r
-  logic [PKT_LEN_W:0] last_start_nxt;
-  logic [        7:0] length_high_r;
-  logic [        7:0] length_high_nxt;
-  logic               double_pop;
-
-  always_comb begin
-    position_nxt    = i_chunk.sop ? '0 : position_r;
-    message_nxt     = i_chunk.sop ? (PKT_LEN_W + 1)'(MSG_FIRST) : message_r;
-    last_start_nxt  = i_chunk.sop ? '0 : last_start_r;
-    length_high_nxt = length_high_r;
-    for (int index = 0; index < CHUNK_BYTES; index++) begin
-      if (index < int'(i_chunk.bytes)) begin
-        if (position_nxt == message_nxt) begin
-          length_high_nxt = i_chunk.data[8*index+:8];
-        end else if (position_nxt == message_nxt + 1'b1) begin
-          last_start_nxt = message_nxt;
-          message_nxt = message_nxt + (PKT_LEN_W + 1)'({length_high_nxt, i_chunk.data[8*index+:8]}) + (PKT_LEN_W + 1)'(2);
-        end
-        position_nxt = position_nxt + 1'b1;
-      end
-    end
-    double_pop = i_chunk_valid && !i_chunk.skip && i_chunk.eop && (message_nxt == position_nxt)
-        && (position_nxt[4:0] != '0) && (position_nxt - last_start_nxt <= (PKT_LEN_W + 1)'(CHUNK_BYTES))
-        && (last_start_nxt[PKT_LEN_W:5] != position_nxt[PKT_LEN_W:5]);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      position_r    <= '0;
-      message_r     <= '0;
-      last_start_r  <= '0;
-      length_high_r <= '0;
-    end else if (i_chunk_valid && !i_chunk.skip) begin
-      position_r    <= position_nxt;
-      message_r     <= message_nxt;
-      last_start_r  <= last_start_nxt;
-      length_high_r <= length_high_nxt;
-    end
-  end
-
   // COVER POINTS
   `define QLB_COVER(name, expr) \
   name : cover property (@(posedge i_clk) disable iff (!i_rst_n) (expr));
@@ -298,7 +248,7 @@ module qlb_fh_tb_cover
   `QLB_COVER(cx_empty_loss, lose_r && !i_lose && !lose_lost_r && !i_lost)
 
   // Decoder and output ports
-  `QLB_COVER(dec_double_pop, double_pop)
+  `QLB_COVER(dec_double_pop, i_double_pop)
   `QLB_COVER(dec_skipped, i_count_skipped)
   `QLB_COVER(dec_unknown, i_count_unknown)
   `QLB_COVER(port_ev_fifo_full, i_ev_fifo_full)
@@ -356,9 +306,8 @@ bind qlb_fh_top qlb_fh_tb_cover u_cover (
     .i_count_request  (count_request),
     .i_count_retry    (count_retry),
     .i_count_recovered(count_recovered),
-    .i_chunk_valid    (chunk_valid),
-    .i_chunk          (chunk),
     .i_count_skipped  (count_skipped),
     .i_count_unknown  (count_unknown),
+    .i_double_pop     (u_decode.pop_second),
     .i_ev_fifo_full   (u_decode.u_event_fifo.o_full)
 );
