@@ -347,7 +347,6 @@ says whether it misses one of the customer's requirements.
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
 | Rules the top-level host cannot reach | no | The top-level host writes all four byte lanes and reads the registers after the drain, a low word before its high word, so the hold of a 64-bit high word, write strobes, and a counter clear or IRQ clear meeting a count are tested only by `make unit-fh_cfg` and the `fh_regs` proof. The register unit testbench was written after the register mutants had survived the top-level cases, from the register rules of the interface note. No top-level cover point shows a register read meeting a write of the same register. Two CTRL branches with a low byte-0 strobe and line R's overflow drop, which R never makes because it lowers TREADY instead, are the coverage points left unreached. |
 | The feed handler's netlist runs two cases | no | `make fh-gl-test` runs one case (loss_both_recover) and `make fh-xcheck-gl` one short case (xcheck_basic, 4,869 cycles, because Icarus runs the netlist at about 16 cycles a second). Resets under traffic, resyncs, drops other than FRAME, overflow, the hold guard, timeouts and retries are not run on the netlist. `make fh-xcheck-rtl` runs the RTL as Yosys elaborates it, so a front-end fault common to it and synthesis is caught only by the model check. The measure probes of the testbench resolve on the netlist only because synthesis keeps the hierarchy. |
-| The decoder double pop is covered at its input | no | The cover point flags a packet whose last message spans two chunk ends at the decoder's chunk input, which shows that the stimulus makes the case, not the cycle in which the decoder pops twice. |
 | A packet ahead on R holds the answers behind it | no, the interface note states it | A head on R whose sequence is above N is held, so a packet sent unasked far ahead on R keeps the answers queued behind it from being taken. By the rules of the interface note, a gap below it then closes only through late copies on A or B or as a loss after the retries, and N passing the held head makes it a duplicate. |
 | A session change can count a lost range | no, the plan asks for it | After a SESSION_HI write, a new baseline above the old N counts [old N, baseline) as lost, although the new session's sequences do not continue the old ones. |
 | The pipeline model has little time margin | no | `make model` ran the pipeline model in 186 s of its 300 s limit at a load average of 7 to 10, and an earlier run under `nice` at a load average of 15 stopped the message model at the limit (see `formal/murphi/README.rst`). |
