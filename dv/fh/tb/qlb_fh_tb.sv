@@ -286,20 +286,46 @@ module qlb_fh_tb;
     return write.addr[11:2] == REG_CTRL[11:2] && (write.data[0] || write.data[2]);
   endfunction
 
+  function automatic void check_read(write_t read, logic [31:0] expected, logic [31:0] value);
+    string alternative;
+    if (!read.check || value == expected || (read.either && value == read.other)) return;
+    alternative = read.either ? $sformatf(" or %08h", read.other) : "";
+    fail($sformatf(
+         "register %03h read at stimulus line %0d\n  expected %08h%s\n  seen     %08h",
+         read.addr,
+         read.line,
+         expected,
+         alternative,
+         value
+         ), 1'b1);
+  endfunction
+
   // A read during traffic returns the given value, or only has to complete
   task automatic traffic_read(write_t read);
     logic [31:0] value;
     u_host.read(read.addr, value, $sformatf("stimulus line %0d", read.line));
     $display("read cycle %0d register %03h value %08h", cycle, read.addr, value);
-    if (read.check && value != read.data) begin
-      fail($sformatf(
-           "register %03h during traffic, stimulus line %0d\n  expected %08h\n  seen     %08h",
-           read.addr,
-           read.line,
-           read.data,
-           value
-           ), 1'b1);
-    end
+    check_read(read, read.data, value);
+  endtask
+
+  // A write and a read of one register, each offered with no gap, the read
+  // offset cycles after the write's address and data (before them when negative)
+  task automatic paired_access(write_t item);
+    logic [31:0] value;
+    fork
+      begin
+        repeat (item.offset < 0 ? -item.offset : 0) next_edge();
+        u_host.write(item.addr, item.data, $sformatf("stimulus line %0d", item.line), item.strb,
+                     1'b1);
+      end
+      begin
+        repeat (item.offset > 0 ? item.offset : 0) next_edge();
+        u_host.read(item.addr, value, $sformatf("stimulus line %0d", item.line), 1'b1);
+      end
+    join
+    $display("paired cycle %0d register %03h write %08h read %08h", cycle, item.addr, item.data,
+             value);
+    check_read(item, item.value, value);
   endtask
 
   initial begin
@@ -312,6 +338,11 @@ module qlb_fh_tb;
       while (!rst_n) next_edge();
       if (writes[i].read) begin
         traffic_read(writes[i]);
+        continue;
+      end
+      if (writes[i].paired) begin
+        paired_access(writes[i]);
+        if (restarts_lines(writes[i])) restarts++;
         continue;
       end
       u_host.write(writes[i].addr, writes[i].data, $sformatf("expected line %0d", writes[i].line),

@@ -1,4 +1,4 @@
-// Host model: an AXI4-Lite master with one write or one read at a time and random gaps.
+// Host model: an AXI4-Lite master with one write and one read at a time and random gaps.
 module qlb_fh_tb_host (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -51,9 +51,10 @@ module qlb_fh_tb_host (
 
   // WRITE
   // Address and data are each offered after their own random gap, so either can
-  // come first. AWADDR[1:0] is random, because the block ignores it.
+  // come first, or both at once with no gap. AWADDR[1:0] is random, because the
+  // block ignores it.
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input string what,
-                       input logic [3:0] strb = 4'hf);
+                       input logic [3:0] strb = 4'hf, input bit at_once = 1'b0);
     int address_gap;
     int data_gap;
     bit address_done;
@@ -63,8 +64,8 @@ module qlb_fh_tb_host (
     bit response_fire;
     int waited;
 
-    address_gap   = random.below(MAX_GAP);
-    data_gap      = random.below(MAX_GAP);
+    address_gap   = at_once ? 0 : random.below(MAX_GAP);
+    data_gap      = at_once ? 0 : random.below(MAX_GAP);
     address_done  = 1'b0;
     data_done     = 1'b0;
     o_awaddr      = addr;
@@ -102,14 +103,15 @@ module qlb_fh_tb_host (
   endtask
 
   // READ
-  task automatic read(input logic [11:0] addr, output logic [31:0] data, input string what);
+  task automatic read(input logic [11:0] addr, output logic [31:0] data, input string what,
+                      input bit at_once = 1'b0);
     int address_gap;
     bit address_done;
     bit address_fire;
     bit data_fire;
     int waited;
 
-    address_gap   = random.below(MAX_GAP);
+    address_gap   = at_once ? 0 : random.below(MAX_GAP);
     address_done  = 1'b0;
     o_araddr      = addr;
     o_araddr[1:0] = 2'(random.next());

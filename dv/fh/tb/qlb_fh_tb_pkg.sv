@@ -73,7 +73,7 @@ package qlb_fh_tb_pkg;
     bit           user;
     bit           has_keep;  // TKEEP of the last beat given by the case
     logic   [7:0] keep;
-    logic   [7:0] data                                 [$];
+    logic   [7:0] data                                                  [$];
     int           line;  // record line in the stimulus
   endclass
 
@@ -93,8 +93,13 @@ package qlb_fh_tb_pkg;
     logic [31:0] data;
     int          line;
     logic [3:0]  strb;
-    bit          read;   // a T record, a read in the order of the writes
-    bit          check;  // the read must return data
+    bit          read;    // a T record, a read in the order of the writes
+    bit          check;   // the read must return data
+    bit          either;  // or return other
+    logic [31:0] other;
+    bit          paired;  // a C record, a write with a read of the same register
+    int          offset;  // cycles from the write to the paired read
+    logic [31:0] value;   // what the paired read must return
   } write_t;
 
   typedef struct {
@@ -216,6 +221,38 @@ package qlb_fh_tb_pkg;
     fail($sformatf("%s line %0d, %s: %s", file, line, why, text), 1'b1);
   endfunction
 
+  // A read's expected value: hex, two hex values as a|b, or - to only complete
+  function automatic bit read_value(string word, output bit check, output logic [31:0] value,
+                                    output bit either, output logic [31:0] other);
+    logic  [127:0] wide;
+    int            split_at;
+    string         first;
+    string         second;
+    check  = 1'b0;
+    either = 1'b0;
+    value  = '0;
+    other  = '0;
+    if (word == "-") return 1'b1;
+    split_at = -1;
+    for (int i = 0; i < word.len(); i++) begin
+      if (word[i] == "|") split_at = i;
+    end
+    check = 1'b1;
+    if (split_at < 0) begin
+      if (!hex(word, 32, wide)) return 1'b0;
+      value = wide[31:0];
+      return 1'b1;
+    end
+    either = 1'b1;
+    first  = word.substr(0, split_at - 1);
+    second = word.substr(split_at + 1, word.len() - 1);
+    if (split_at == 0 || split_at == word.len() - 1 || !hex(first, 32, wide)) return 1'b0;
+    value = wide[31:0];
+    if (!hex(second, 32, wide)) return 1'b0;
+    other = wide[31:0];
+    return 1'b1;
+  endfunction
+
   // STIMULUS FILE
   function automatic void knob_defaults();
     knobs["ev_ready"]        = 100;
@@ -269,10 +306,12 @@ package qlb_fh_tb_pkg;
           ok = hex(words[4], 4, wide);
           write.strb = wide[3:0];
         end
-        write.cycle = longint'(number[0]);
-        write.line = line;
-        write.read = 1'b0;
-        write.check = 1'b0;
+        write.cycle  = longint'(number[0]);
+        write.line   = line;
+        write.read   = 1'b0;
+        write.check  = 1'b0;
+        write.either = 1'b0;
+        write.paired = 1'b0;
         if (ok) writes.push_back(write);
       end
 
@@ -280,22 +319,39 @@ package qlb_fh_tb_pkg;
         ok = words.size() == 4 && decimal(words[1], number[0]);
         ok = ok && hex(words[2], 12, wide);
         write.addr = wide[11:0];
-        write.check = words[3] != "-";
-        wide = '0;
-        if (write.check) ok = ok && hex(words[3], 32, wide);
-        write.data = wide[31:0];
+        ok = ok && read_value(words[3], write.check, write.data, write.either, write.other);
         write.cycle = longint'(number[0]);
         write.line = line;
         write.strb = 4'h0;
         write.read = 1'b1;
+        write.paired = 1'b0;
+        if (ok) writes.push_back(write);
+      end
+
+      "C": begin
+        ok = words.size() == 6 && decimal(words[1], number[0]);
+        ok = ok && hex(words[2], 12, wide);
+        write.addr = wide[11:0];
+        ok = ok && hex(words[3], 32, wide);
+        write.data = wide[31:0];
+        // The offset may be negative, so it is read without decimal()
+        write.offset = words[4].atoi();
+        ok = ok && $sformatf("%0d", write.offset) == words[4];
+        ok = ok && write.offset >= -8 && write.offset <= 8;
+        ok = ok && read_value(words[5], write.check, write.value, write.either, write.other);
+        write.cycle = longint'(number[0]);
+        write.line = line;
+        write.strb = 4'hf;
+        write.read = 1'b0;
+        write.paired = 1'b1;
         if (ok) writes.push_back(write);
       end
 
       "A", "B", "P": begin
         item = new();
-        ok = (words.size() == 4 || (words.size() == 5 && words[0] != "P"));
-        ok = ok && decimal(words[1], number[0]) && decimal(words[2], number[1]);
-        ok = ok && number[1] <= 1 && bytes(words[3], item.data);
+        ok   = (words.size() == 4 || (words.size() == 5 && words[0] != "P"));
+        ok   = ok && decimal(words[1], number[0]) && decimal(words[2], number[1]);
+        ok   = ok && number[1] <= 1 && bytes(words[3], item.data);
         if (ok && words.size() == 5) begin
           ok = hex(words[4], 8, wide);
           item.has_keep = 1'b1;
