@@ -53,6 +53,10 @@ RESYNCS = 0x1A0
 
 WIDE_LOW = (SESSION_LO, EVENT_BASE_LO, NEXT_SEQ_LO, EVENT_SEQ_LO, LOST_FIRST_LO)
 
+# Only host writes and resets change these, so a read has one value at any time
+HOST_ONLY = (ID, VERSION, CTRL, SESSION_LO, SESSION_HI, FEED, EVENT_BASE_LO, EVENT_BASE_HI, ARB_WAIT, REQ_TIMEOUT,
+             REQ_RETRIES, REQ_MAX, HIGH_WATER, IRQ_ENABLE)
+
 CTRL_ENABLE, CTRL_RECOVER, CTRL_RESYNC, CTRL_COUNTER_CLEAR = 1, 2, 4, 8
 IRQ_LOST, IRQ_DROP, IRQ_OVERFLOW = 1, 2, 4
 
@@ -302,6 +306,7 @@ class FeedHandler:
         self.req_index = 0
         self.now = 0
         self.last_activity = 0
+        self.activity_before_write = 0
         self.reset_state()
 
     def reset_state(self):
@@ -385,9 +390,11 @@ class FeedHandler:
         self.push(cycle + length, 'reset_end', None)
 
     # A host read during traffic. Its value is kept only where the block has
-    # been settled for SETTLED cycles, so the design's latency cannot change it.
-    def probe(self, cycle, addr, key):
-        self.push(cycle, 'probe', (addr, key))
+    # been settled for SETTLED cycles, so the design's latency cannot change it,
+    # or where only the host changes the register. A read made after a write in
+    # the same step leaves that write out of the settled test.
+    def probe(self, cycle, addr, key, after_write=False):
+        self.push(cycle, 'probe', (addr, key, after_write))
 
     # HAZARDS
 
@@ -439,6 +446,7 @@ class FeedHandler:
     def do_write(self, data):
         addr, value, strobe = data
         addr &= 0xFFC
+        self.activity_before_write = self.last_activity
         self.last_activity = max(self.last_activity, self.now)
         if self.in_reset:
             return
@@ -527,10 +535,13 @@ class FeedHandler:
         self.in_reset = False
 
     def do_probe(self, data):
-        addr, key = data
+        addr, key, after_write = data
         addr &= 0xFFC
+        activity = self.activity_before_write if after_write else self.last_activity
         settled = (self.exact_reads and not self.in_reset and not self.gap_open and self.deadline() is None
-                   and self.now - self.last_activity >= SETTLED and self.now >= self.decode_free + SETTLED)
+                   and self.now - activity >= SETTLED and self.now >= self.decode_free + SETTLED)
+        if not self.in_reset and (addr in HOST_ONLY or not self.mapped(addr)):
+            settled = True
         value = self.read(addr) if settled else None
         # A read of a low word holds its high word for the next read of the
         # high word, and an unsettled read holds a word the model cannot know
@@ -902,6 +913,13 @@ class FeedHandler:
         if EVENTS <= addr <= RESYNCS:
             return self.counts[BLOCK_COUNTERS[(addr - EVENTS) // 4]]
         return 0
+
+    @staticmethod
+    def mapped(addr):
+        addr &= 0xFFC
+        return (addr <= FEED or EVENT_BASE_LO <= addr <= HIGH_WATER or LOST_FIRST_LO <= addr <= LOST_COUNT
+                or addr in (IRQ_STATUS, IRQ_ENABLE) or LINE_CNT <= addr < LINE_CNT + 32 * len(LINES)
+                or EVENTS <= addr <= RESYNCS)
 
     def irq(self):
         return bool(self.irq_status & self.irq_enable)
