@@ -16,6 +16,20 @@ module qlb_fh_tb_cover
     input logic                        i_ev_tvalid,
     input logic                        i_ev_tready,
     input logic                        i_irq,
+    input logic        [          1:0] i_ab_tvalid,
+    // HOST PORT
+    input logic                        i_awvalid,
+    input logic                        i_awready,
+    input logic        [         11:0] i_awaddr,
+    input logic                        i_wvalid,
+    input logic                        i_wready,
+    input logic        [         31:0] i_wdata,
+    input logic        [          3:0] i_wstrb,
+    input logic                        i_bvalid,
+    input logic                        i_bready,
+    input logic                        i_arvalid,
+    input logic                        i_arready,
+    input logic        [         11:0] i_araddr,
     // CONFIGURATION
     input logic                        i_enable,
     input logic                        i_recover_en,
@@ -185,6 +199,187 @@ module qlb_fh_tb_cover
   assign desc_over = (i_held_desc[LINE_A] > held_t'(DESC_LIMIT))
       || (i_held_desc[LINE_B] > held_t'(DESC_LIMIT));
 
+  // HOST PORT
+  // Followed from the AXI4-Lite handshakes alone, by word address
+  localparam logic [9:0] WORD_CTRL = 10'h002;
+  localparam logic [9:0] WORD_EVENT_SEQ_LO = 10'h00C;
+  localparam logic [9:0] WORD_EVENT_SEQ_HI = 10'h00D;
+  localparam logic [9:0] WORD_IRQ_STATUS = 10'h018;
+  localparam logic [9:0] WORD_IRQ_ENABLE = 10'h019;
+  localparam int IRQ_TAIL = 4;  // cycles o_irq is watched after a clear's response
+
+  function automatic bit mapped(logic [9:0] word);
+    return word <= 10'h006 || (word >= 10'h008 && word <= 10'h012) || (word >= 10'h014 && word <= 10'h016)
+        || word == WORD_IRQ_STATUS || word == WORD_IRQ_ENABLE || (word >= 10'h040 && word <= 10'h057)
+        || (word >= 10'h060 && word <= 10'h068);
+  endfunction
+
+  // Pair of a 64-bit register: 0 SESSION, 1 EVENT_BASE, 2 NEXT_SEQ, 3 EVENT_SEQ, 4 LOST_FIRST
+  function automatic int pair_of(logic [9:0] word);
+    case (word[9:1])
+      9'h002:  return 0;
+      9'h004:  return 1;
+      9'h005:  return 2;
+      9'h006:  return 3;
+      9'h00A:  return 4;
+      default: return -1;
+    endcase
+  endfunction
+
+  logic        aw_fire;
+  logic        w_fire;
+  logic        ar_fire;
+  logic        b_fire;
+  logic        ev_fire;
+  logic        aw_seen_r;
+  logic        w_seen_r;
+  logic [ 9:0] aw_word_r;
+  logic [31:0] w_data_r;
+  logic [ 3:0] w_strb_r;
+  logic        write_taken;  // address and data both taken in this cycle
+  logic [ 9:0] write_word;
+  logic [31:0] write_data;
+  logic [ 3:0] write_strb;
+  logic [ 9:0] read_word;
+  logic        write_taken_r;
+  logic [ 9:0] write_word_r;
+  logic        ar_fire_r;
+  logic [ 9:0] read_word_r;
+
+  assign aw_fire     = i_awvalid && i_awready;
+  assign w_fire      = i_wvalid && i_wready;
+  assign ar_fire     = i_arvalid && i_arready;
+  assign b_fire      = i_bvalid && i_bready;
+  assign ev_fire     = i_ev_tvalid && i_ev_tready;
+  assign write_taken = (aw_fire || w_fire) && (aw_fire || aw_seen_r) && (w_fire || w_seen_r);
+  assign write_word  = aw_fire ? i_awaddr[11:2] : aw_word_r;
+  assign write_data  = w_fire ? i_wdata : w_data_r;
+  assign write_strb  = w_fire ? i_wstrb : w_strb_r;
+  assign read_word   = i_araddr[11:2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_seen_r     <= 1'b0;
+      w_seen_r      <= 1'b0;
+      aw_word_r     <= '0;
+      w_data_r      <= '0;
+      w_strb_r      <= '0;
+      write_taken_r <= 1'b0;
+      write_word_r  <= '0;
+      ar_fire_r     <= 1'b0;
+      read_word_r   <= '0;
+    end else begin
+      if (write_taken) begin
+        aw_seen_r <= 1'b0;
+        w_seen_r  <= 1'b0;
+      end else begin
+        if (aw_fire) begin
+          aw_seen_r <= 1'b1;
+          aw_word_r <= i_awaddr[11:2];
+        end
+        if (w_fire) begin
+          w_seen_r <= 1'b1;
+          w_data_r <= i_wdata;
+          w_strb_r <= i_wstrb;
+        end
+      end
+      write_taken_r <= write_taken;
+      write_word_r  <= write_word;
+      ar_fire_r     <= ar_fire;
+      read_word_r   <= read_word;
+    end
+  end
+
+  // Counter clear and the counts seen at the ports
+  logic clear_taken;
+  logic clear_taken_r;
+  logic port_count;
+  logic port_count_r;
+
+  assign clear_taken = write_taken && (write_word == WORD_CTRL) && write_strb[0] && write_data[3];
+  assign port_count  = (|(i_ab_tvalid & i_tlast[LINE_B:LINE_A])) || ev_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_taken_r <= 1'b0;
+      port_count_r  <= 1'b0;
+    end else begin
+      clear_taken_r <= clear_taken;
+      port_count_r  <= port_count;
+    end
+  end
+
+  // IRQ clear
+  // A write of ones to every enabled bit of IRQ_STATUS while o_irq is high, and
+  // whether o_irq dropped from then to IRQ_TAIL cycles after the response
+  logic [2:0] irq_enable_r;
+  logic       irq_clear;
+  logic       irq_watch_r;
+  logic       irq_dipped_r;
+  logic       irq_answered_r;
+  logic [2:0] irq_tail_r;
+  logic       irq_watch_done;
+
+  assign irq_clear = write_taken && (write_word == WORD_IRQ_STATUS) && write_strb[0]
+      && (irq_enable_r != '0) && ((write_data[2:0] & irq_enable_r) == irq_enable_r) && i_irq;
+  assign irq_watch_done = irq_watch_r && irq_answered_r && (irq_tail_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_enable_r   <= '0;
+      irq_watch_r    <= 1'b0;
+      irq_dipped_r   <= 1'b0;
+      irq_answered_r <= 1'b0;
+      irq_tail_r     <= '0;
+    end else begin
+      if (write_taken && (write_word == WORD_IRQ_ENABLE) && write_strb[0]) begin
+        irq_enable_r <= write_data[2:0];
+      end
+      if (irq_clear) begin
+        irq_watch_r    <= 1'b1;
+        irq_dipped_r   <= 1'b0;
+        irq_answered_r <= 1'b0;
+        irq_tail_r     <= 3'(IRQ_TAIL);
+      end else if (irq_watch_done) begin
+        irq_watch_r <= 1'b0;
+      end else if (irq_watch_r) begin
+        if (!i_irq) begin
+          irq_dipped_r <= 1'b1;
+        end
+        if (b_fire) begin
+          irq_answered_r <= 1'b1;
+        end else if (irq_answered_r) begin
+          irq_tail_r <= irq_tail_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reads of 64-bit pairs
+  logic [4:0] low_read_r;  // a low word read since the last read of its high word
+  logic       event_moved_r;  // an event beat left since the last read of EVENT_SEQ_LO
+  logic       high_read;
+  logic       high_without_low;
+
+  assign high_read = ar_fire && read_word[0] && (pair_of(read_word) >= 0);
+  assign high_without_low = high_read && !low_read_r[pair_of(read_word)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_read_r    <= '0;
+      event_moved_r <= 1'b0;
+    end else begin
+      if (ar_fire && (pair_of(read_word) >= 0)) begin
+        low_read_r[pair_of(read_word)] <= !read_word[0];
+      end
+      if (ar_fire && (read_word == WORD_EVENT_SEQ_LO)) begin
+        event_moved_r <= 1'b0;
+      end else if (ev_fire) begin
+        event_moved_r <= 1'b1;
+      end
+    end
+  end
+
   // COVER POINTS
   `define QLB_COVER(name, expr) \
   name : cover property (@(posedge i_clk) disable iff (!i_rst_n) (expr));
@@ -257,6 +452,21 @@ module qlb_fh_tb_cover
   `QLB_COVER(port_r_backpressure, i_tvalid[LINE_R] && !i_r_tready)
   `QLB_COVER(port_irq, i_irq)
 
+  // Host port, from its ports and the line and event ports alone
+  `QLB_COVER(host_read_meets_write, ar_fire && write_taken && (read_word == write_word))
+  `QLB_COVER(
+      host_read_next_to_write,
+      (ar_fire && write_taken_r && (read_word == write_word_r)) || (ar_fire_r && write_taken && (read_word_r == write_word)))
+  `QLB_COVER(host_clear_meets_count, clear_taken && port_count)
+  `QLB_COVER(host_clear_next_to_count,
+             (clear_taken && port_count_r) || (clear_taken_r && port_count))
+  `QLB_COVER(host_irq_clear_held, irq_watch_done && !irq_dipped_r && i_irq)
+  `QLB_COVER(host_irq_clear_taken, irq_watch_done && irq_dipped_r)
+  `QLB_COVER(host_high_held_moving,
+             ar_fire && (read_word == WORD_EVENT_SEQ_HI) && low_read_r[3] && event_moved_r)
+  `QLB_COVER(host_high_without_low, high_without_low)
+  `QLB_COVER(host_read_unmapped, ar_fire && !mapped(read_word))
+
   // Resyncs
   `QLB_COVER(rs_ctrl, i_flush && !i_new_session && i_based)
   `QLB_COVER(rs_session, i_flush && i_new_session)
@@ -281,6 +491,19 @@ bind qlb_fh_top qlb_fh_tb_cover u_cover (
     .i_ev_tvalid      (o_ev_tvalid),
     .i_ev_tready      (i_ev_tready),
     .i_irq            (o_irq),
+    .i_ab_tvalid      ({i_b_tvalid, i_a_tvalid}),
+    .i_awvalid        (i_axil_awvalid),
+    .i_awready        (o_axil_awready),
+    .i_awaddr         (i_axil_awaddr),
+    .i_wvalid         (i_axil_wvalid),
+    .i_wready         (o_axil_wready),
+    .i_wdata          (i_axil_wdata),
+    .i_wstrb          (i_axil_wstrb),
+    .i_bvalid         (o_axil_bvalid),
+    .i_bready         (i_axil_bready),
+    .i_arvalid        (i_axil_arvalid),
+    .i_arready        (o_axil_arready),
+    .i_araddr         (i_axil_araddr),
     .i_enable         (enable),
     .i_recover_en     (recover_en),
     .i_flush          (flush),
