@@ -538,7 +538,10 @@ class FeedHandler:
         addr, key, after_write = data
         addr &= 0xFFC
         activity = self.activity_before_write if after_write else self.last_activity
-        settled = (self.exact_reads and not self.in_reset and not self.gap_open and self.deadline() is None
+        # An open gap keeps its state while its timer is far off, counted from
+        # the earliest start that the design may take
+        window = self.deadline_window()
+        settled = (self.exact_reads and not self.in_reset and (window is None or window[0] - self.now >= SETTLED)
                    and self.now - activity >= SETTLED and self.now >= self.decode_free + SETTLED)
         if not self.in_reset and (addr in HOST_ONLY or not self.mapped(addr)):
             settled = True
