@@ -1129,6 +1129,35 @@ def wide_hold_traffic():
         c.read(at, addr)
         at += 60
     c.write(at, SESSION_LO, SID & 0xFFFFFFFF)
+    # LOST_FIRST and LOST_COUNT survive the counter clear
+    c.write(at + 20, CTRL, CTRL_ENABLE | CTRL_RECOVER | CTRL_COUNTER_CLEAR)
+    return c
+
+
+@case
+def status_gap():
+    # STATUS, NEXT_SEQ and the request counters read while a gap waits on B
+    # alone for ARB_WAIT, and again while a gap on both lines waits for an
+    # answer, each far from its timer. Late copies on A close the first gap,
+    # and the answer to the retry closes the second.
+    c = Case('status_gap', 187)
+    cycle = c.setup(arb_wait=60000, req_timeout=60000)
+    c.answer(0, 'none')
+    reads = [STATUS, NEXT_SEQ_LO, NEXT_SEQ_HI, LINE_CNT + 32 + 4, EVENTS, 0x18C, 0x190, 0x194]
+
+    packets = [c.feed.packet(3) for _ in range(12)]
+    c.dual(packets[:4], cycle, spacing=150)
+    c.dual(packets[5:], cycle + 600, spacing=150, lose_a=range(7))
+    at = cycle + 3500
+    for number, addr in enumerate(reads):
+        c.read(at + 60 * number, addr)
+    cycle = c.dual(packets[4:], at + 1000, spacing=150, lose_b=range(8)) + 1500
+
+    packets = [c.feed.packet(3) for _ in range(8)]
+    c.dual(packets, cycle, spacing=150, lose_a={3}, lose_b={3})
+    at = cycle + 3000
+    for number, addr in enumerate(reads):
+        c.read(at + 60 * number, addr)
     return c
 
 
@@ -1215,8 +1244,16 @@ def meet_read_write():
     # that only the host changes come first, then IRQ_STATUS with DROP set, a
     # read-only counter and an unmapped word, each after a settled pause.
     c = Case('meet_read_write', 186)
-    cycle = c.setup()
+    # Reset values first, once the block has been quiet long enough
+    for number, addr in enumerate(READBACK):
+        c.read(1000 + 15 * number, addr)
+    cycle = c.setup(cycle=1000 + 15 * len(READBACK) + 100)
     cycle = c.dual([c.feed.packet(3) for _ in range(10)], cycle, spacing=150) + 1500
+    # A high word written with no low word since reset takes the low word's reset value
+    c.write(cycle, EVENT_BASE_HI, 5)
+    c.read(cycle + 60, EVENT_BASE_LO)
+    c.read(cycle + 120, EVENT_BASE_HI)
+    cycle += 200
     toggles = [(ARB_WAIT, 5000, 5001), (REQ_TIMEOUT, 20001, 20000), (REQ_RETRIES, 4, 3), (REQ_MAX, 0, 256),
                (HIGH_WATER, 6143, 6144), (FEED, 2, 1), (IRQ_ENABLE, 5, 7), (CTRL, CTRL_ENABLE, CTRL_ENABLE | CTRL_RECOVER),
                (EVENT_BASE_LO, 0x1234, 0x5678), (SESSION_LO, 0x1234, SID & 0xFFFFFFFF), (ID, 0, 0xFFFFFFFF)]
