@@ -245,6 +245,7 @@ module qlb_fh_tb_cover
   logic [ 9:0] write_word_r;
   logic        ar_fire_r;
   logic [ 9:0] read_word_r;
+  logic        read_near_write;  // read and write of one word a cycle apart
 
   assign aw_fire     = i_awvalid && i_awready;
   assign w_fire      = i_wvalid && i_wready;
@@ -289,6 +290,9 @@ module qlb_fh_tb_cover
       read_word_r   <= read_word;
     end
   end
+
+  assign read_near_write = (ar_fire && write_taken_r && (read_word == write_word_r))
+      || (ar_fire_r && write_taken && (read_word_r == write_word));
 
   // Counter clear and the counts seen at the ports
   logic clear_taken;
@@ -454,9 +458,7 @@ module qlb_fh_tb_cover
 
   // Host port, from its ports and the line and event ports alone
   `QLB_COVER(host_read_meets_write, ar_fire && write_taken && (read_word == write_word))
-  `QLB_COVER(
-      host_read_next_to_write,
-      (ar_fire && write_taken_r && (read_word == write_word_r)) || (ar_fire_r && write_taken && (read_word_r == write_word)))
+  `QLB_COVER(host_read_next_to_write, read_near_write)
   `QLB_COVER(host_clear_meets_count, clear_taken && port_count)
   `QLB_COVER(host_clear_next_to_count,
              (clear_taken && port_count_r) || (clear_taken_r && port_count))
