@@ -349,7 +349,8 @@ may arrive in either order. Every response is OKAY.
 
 A 64-bit register is two words. A write of its low word is held and takes
 effect with the next write of its high word, which takes the low word last
-written since reset (its reset value if there was none). A read of its low word
+written since reset (its reset value if there was none). A low-word write with
+a strobe low leaves that byte of the held low word as it was. A read of its low word
 returns the low word and holds the high word, which the next read of the high
 word returns once. A read of the high word with no low-word read before it
 returns the live high word. A low word waiting for its high word is not seen in

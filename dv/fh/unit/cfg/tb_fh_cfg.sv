@@ -449,6 +449,14 @@ module tb_fh_cfg;
     if (!stopped && event_base != 64'h3333_3333_1111_1111)
       fail("o_event_base differs from EVENT_BASE");
 
+    // Strobes of a held low word and of a high word
+    write(EVENT_BASE_LO, 32'hAAAA_AAAA, 4'b0101);
+    write(EVENT_BASE_HI, 32'h4444_4444, 4'b1000);
+    check(EVENT_BASE_LO, 32'h11AA_11AA, "EVENT_BASE_LO with two strobes");
+    check(EVENT_BASE_HI, 32'h4433_3333, "EVENT_BASE_HI with one strobe");
+    if (!stopped && event_base != 64'h4433_3333_11AA_11AA)
+      fail("o_event_base differs from EVENT_BASE after strobed writes");
+
     flushes_before = flushes;
     write(SESSION_LO, 32'h00C0_FFEE);
     repeat (SETTLE) @(negedge clk);
