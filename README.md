@@ -345,7 +345,7 @@ says whether it misses one of the customer's requirements.
 | Ring ownership of lines A and B and the event sequence are proved to a depth | no, the proofs state their depths | `fh_ring` and `fh_ring_r` prove ring ownership by k-induction on the line unit at 16 words, without and with TREADY, so across any number of wraps, with invariants of the line's pointers, descriptor queue and outstanding takes that the same induction proves. The 64-word ring of lines A and B is proved only to 18 steps (task `bmc` of `fh_ring`), short of the 64 beats that a wrap needs at that size, where the wrap is checked by the 16-word induction of the same unit and by the same checker in simulation. `fh_evseq` is bounded at 9 steps. In the reduced build (task `reduced`) the 4-entry event FIFO fills at step 7, inside the proof, but the 16-entry FIFO of the small and full-size builds fills only in the cover task and in simulation. The ring proofs take the line check's walk and session verdicts as free, and the event sequence proof assumes the reader's chunk framing (see `formal/README.rst`). |
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
-| Rules the top-level host cannot reach | no | The top-level host writes all four byte lanes and reads the registers after the drain, a low word before its high word, so the hold of a 64-bit high word, write strobes, and a counter clear or IRQ clear meeting a count are tested only by `make unit-fh_cfg` and the `fh_regs` proof. The register unit testbench was written after the register mutants had survived the top-level cases, from the register rules of the interface note. No top-level cover point shows a register read meeting a write of the same register. Two CTRL branches with a low byte-0 strobe and line R's overflow drop, which R never makes because it lowers TREADY instead, are the coverage points left unreached. |
+| Rules the top-level host cannot reach | no | The top-level cases read held and live 64-bit high words under traffic (`wide_hold_traffic`), reset values, unmapped words during traffic, STATUS during open gaps (`status_gap`), writes with low strobes on every writable 32-bit register and SESSION_HI, and a read and a write of one register at once (`meet_read_write`), each against the model. A counter clear meeting a count and an IRQ clear meeting a new source are swept one cycle a round (`meet_counter_clear`, `meet_irq_clear`), and a read after each round may return the model's value for the write before or after the count. The ports do not show the cycle in which a count reaches its register, so a counter that reads 1 after meeting its clear in one cycle cannot be told from a count one cycle later. That rule, writes of a 64-bit low word with a strobe low, and saturation at 2^32 counts are tested only by `make unit-fh_cfg` and the `fh_regs` proof. That an IRQ bit stays set when its clear meets a new source is shown by the cover point `host_irq_clear_held` in `make fh-coverage`, not by a read, and IRQ clears meeting LOST or OVERFLOW are not made. Line R's overflow drop, which R never makes because it lowers TREADY instead, is the one coverage point left unreached. |
 | The feed handler's netlist runs two cases | no | `make fh-gl-test` runs one case (loss_both_recover) and `make fh-xcheck-gl` one short case (xcheck_basic, 4,869 cycles, because Icarus runs the netlist at about 16 cycles a second). Resets under traffic, resyncs, drops other than FRAME, overflow, the hold guard, timeouts and retries are not run on the netlist. `make fh-xcheck-rtl` runs the RTL as Yosys elaborates it, so a front-end fault common to it and synthesis is caught only by the model check. The measure probes of the testbench resolve on the netlist only because synthesis keeps the hierarchy. |
 | A packet ahead on R holds the answers behind it | no, the interface note states it | A head on R whose sequence is above N is held, so a packet sent unasked far ahead on R keeps the answers queued behind it from being taken. By the rules of the interface note, a gap below it then closes only through late copies on A or B or as a loss after the retries, and N passing the held head makes it a duplicate. |
 | A session change can count a lost range | no, the plan asks for it | After a SESSION_HI write, a new baseline above the old N counts [old N, baseline) as lost, although the new session's sequences do not continue the old ones. |
