@@ -1832,6 +1832,77 @@ def stress_timeout_sweep(name, seed):
         cycle = c.dual(packets, cycle + 200, spacing=400, lose_a={3}, lose_b={3}) + 400
     return c
 
+# REGISTER WRITES AND HOLD GUARD DURING A GAP
+
+def one_line_gap(c, cycle, count=60, spacing=150, skew=2000, lose=30):
+    # A loses one packet and B sends every packet skew cycles later, so the gap
+    # is on A alone and B's copy closes it unless the gap is confirmed first.
+    # Returns the TLAST cycle of A's packet after the loss, which opens it.
+    packets = [c.feed.packet() for _ in range(count)]
+    c.dual(packets, cycle, skew=skew, spacing=spacing, lose_a={lose})
+    return cycle + (lose + 1) * spacing + w.words(len(packets[lose + 1])) - 1
+
+
+@case
+def wait_lowered_open():
+    # ARB_WAIT falls from 4,000 to 100 while the gap on A is open, 300 cycles
+    # after it opened, so the confirmation and its request are due at once and
+    # come well ahead of B's copy 2,000 cycles behind
+    c = Case('wait_lowered_open', 183)
+    cycle = c.setup(arb_wait=4000)
+    opened = one_line_gap(c, cycle)
+    c.write(c.quiet(opened + 300), ARB_WAIT, 100)
+    return c
+
+
+@case
+def timeout_lowered_confirmed():
+    # REQ_TIMEOUT falls from 20,000 to 500 while the first request of a gap on
+    # A is unanswered, with no retry left, so the gap is lost at the write and
+    # B's copy 5,000 cycles behind is a duplicate
+    c = Case('timeout_lowered_confirmed', 184)
+    cycle = c.setup(arb_wait=100, req_retries=0)
+    c.answer(0, 'none')
+    opened = one_line_gap(c, cycle, skew=5000)
+    c.write(c.quiet(opened + 1000), REQ_TIMEOUT, 500)
+    return c
+
+
+@case
+def recover_cleared_confirmed():
+    # Both lines lose a packet, so the gap is confirmed at once and its first
+    # request is not answered. RECOVER is cleared 500 cycles later. The retry
+    # at REQ_TIMEOUT is answered.
+    c = Case('recover_cleared_confirmed', 185)
+    cycle = c.setup(req_timeout=3000, req_retries=2)
+    c.answer(0, 'none')
+    packets = [c.feed.packet() for _ in range(60)]
+    c.dual(packets, cycle, spacing=150, lose_a={30}, lose_b={30})
+    opened = cycle + 31 * 150 + w.words(len(packets[31])) - 1
+    c.write(c.quiet(opened + 500), CTRL, CTRL_ENABLE)
+    return c
+
+
+@case
+def hold_partial_frame():
+    # Only A sends. After A loses a packet, A's next packet opens the gap and
+    # holds about 20 words. A 147-word packet with TUSER set at TLAST follows,
+    # so the words held pass HIGH_WATER of 100 while it is written, and it is
+    # then dropped as FRAME. The traffic after it waits until the gap has been
+    # confirmed at ARB_WAIT and answered.
+    c = Case('hold_partial_frame', 186)
+    cycle = c.setup(arb_wait=1000, high_water=100)
+    packets = [c.feed.packet() for _ in range(50)]
+    for index, payload in enumerate(packets[:32]):
+        if index != 30:
+            last = c.send('A', cycle + 150 * index, payload)
+    bad = w.packet(SID, c.feed.seq, [w.other(w.TRADE, 1150)])
+    c.send('A', last + 200, bad, user=1)
+    for index, payload in enumerate(packets[32:]):
+        c.send('A', last + 3000 + 150 * index, payload)
+    return c
+
+
 # LOOSE CASES
 
 @case
