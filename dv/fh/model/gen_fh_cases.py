@@ -1903,6 +1903,23 @@ def hold_partial_frame():
     return c
 
 
+@case
+def latency_leading_skipped():
+    # In-order packets on an idle block whose book message comes after
+    # skipped ones: up to 12 short trade or status messages, or one trade
+    # message of up to 1,000 bytes
+    c = Case('latency_leading_skipped', 187, measure_latency=1)
+    cycle = c.setup()
+    for index in range(40):
+        if index % 2:
+            lead = [w.other(c.rng.choice([w.TRADE, w.STATUS]), 6) for _ in range(index % 13)]
+        else:
+            lead = [w.other(w.TRADE, 30 * (index + 1))]
+        payload = c.feed.packet(messages=lead + [c.feed.book()])
+        cycle = c.dual([payload], cycle + 300)
+    return c
+
+
 # LOOSE CASES
 
 @case
