@@ -1920,6 +1920,25 @@ def latency_leading_skipped():
     return c
 
 
+@case
+def resync_skips_stalled():
+    # A stalled consumer keeps the reader queue full behind four long packets
+    # while 17 CTRL.RESYNC writes follow one another, each given a baseline by
+    # a heartbeat at the next sequence on A and B, so 17 skips wait for the
+    # queue at once
+    c = Case('resync_skips_stalled', 188, ev_stall=995)
+    cycle = c.setup()
+    cycle = c.dual([c.feed.adds(60) for _ in range(4)], cycle, spacing=200) + 300
+    for _ in range(17):
+        write = c.quiet(cycle)
+        c.write(write, CTRL, CTRL_ENABLE | CTRL_RECOVER | 4)
+        cycle = c.throwaway(write + 60)
+        c.dual([c.feed.heartbeat()], cycle - 150)
+        cycle += 50
+    c.dual([c.feed.packet() for _ in range(10)], cycle + 500, spacing=200)
+    return c
+
+
 # LOOSE CASES
 
 @case
