@@ -1939,6 +1939,22 @@ def resync_skips_stalled():
     return c
 
 
+@case
+def loss_skips_stalled():
+    # RECOVER clear and a stalled consumer behind four long packets. Both lines
+    # then send 17 heartbeats, each one sequence past the last, so every one
+    # opens a gap on both lines that is lost at once and then popped, and 17
+    # skips wait for the reader queue at once.
+    c = Case('loss_skips_stalled', 189, ev_stall=995)
+    cycle = c.setup(ctrl=CTRL_ENABLE)
+    cycle = c.dual([c.feed.adds(60) for _ in range(4)], cycle, spacing=200) + 300
+    for _ in range(17):
+        c.feed.seq += 1
+        cycle = c.dual([c.feed.heartbeat()], cycle, spacing=100)
+    c.dual([c.feed.packet() for _ in range(10)], cycle + 500, spacing=200)
+    return c
+
+
 # LOOSE CASES
 
 @case
