@@ -1955,6 +1955,19 @@ def loss_skips_stalled():
     return c
 
 
+@case
+def feed_write_backlog():
+    # FEED is written from 1 to 2 while a stalled consumer holds a backlog of
+    # about 200 events, most of them not yet in the event FIFO, so they carry
+    # the new FEED as TID
+    c = Case('feed_write_backlog', 190, ev_stall=900)
+    cycle = c.setup()
+    cycle = c.dual([c.feed.adds(50) for _ in range(4)], cycle, spacing=200)
+    c.write(c.quiet(cycle + 300), FEED, 2)
+    c.dual([c.feed.packet() for _ in range(10)], cycle + 20000, spacing=200)
+    return c
+
+
 # LOOSE CASES
 
 @case
