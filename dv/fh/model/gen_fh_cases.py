@@ -1968,6 +1968,21 @@ def feed_write_backlog():
     return c
 
 
+@case
+def seq_carry_32():
+    # A loses the packet that crosses 2^32 and B sends 1,500 cycles behind.
+    # The request crosses 2^32 as well, R answers its first 3 messages, and
+    # B's copy is then taken from its fourth, so its first index is found
+    # across a carry out of the low 16 bits of the sequence
+    c = Case('seq_carry_32', 191)
+    cycle = c.setup(arb_wait=200, req_max=5)
+    c.answer(0, 'part', 40, 3)
+    c.feed.seq = (1 << 32) - 34
+    packets = [c.feed.packet(8) for _ in range(12)]
+    c.dual(packets, cycle, skew=1500, spacing=300, lose_a={4})
+    return c
+
+
 # LOOSE CASES
 
 @case
