@@ -1983,6 +1983,22 @@ def seq_carry_32():
     return c
 
 
+@case
+def resync_queue_full():
+    # A stalled consumer keeps the reader queue full behind four long packets,
+    # so the next two packets wait on the lines as heads that can be taken
+    # when a CTRL.RESYNC drops them
+    c = Case('resync_queue_full', 192, ev_stall=995)
+    cycle = c.setup()
+    cycle = c.dual([c.feed.adds(60) for _ in range(4)] + [c.feed.packet(4) for _ in range(2)], cycle,
+                   spacing=200) + 300
+    write = c.quiet(cycle)
+    c.write(write, CTRL, CTRL_ENABLE | CTRL_RECOVER | 4)
+    cycle = c.throwaway(write + 60)
+    c.dual([c.feed.packet() for _ in range(10)], cycle, spacing=200)
+    return c
+
+
 # LOOSE CASES
 
 @case
