@@ -1832,7 +1832,10 @@ def stress_timeout_sweep(name, seed):
         cycle = c.dual(packets, cycle + 200, spacing=400, lose_a={3}, lose_b={3}) + 400
     return c
 
-# REGISTER WRITES AND HOLD GUARD DURING A GAP
+
+# CORNER CASES
+# Register writes during a gap, the hold guard during a write, a full
+# reader queue, and sequences across 2^32
 
 def one_line_gap(c, cycle, count=60, spacing=150, skew=2000, lose=30):
     # A loses one packet and B sends every packet skew cycles later, so the gap
@@ -1888,8 +1891,8 @@ def hold_partial_frame():
     # Only A sends. After A loses a packet, A's next packet opens the gap and
     # holds about 20 words. A 147-word packet with TUSER set at TLAST follows,
     # so the words held pass HIGH_WATER of 100 while it is written, and it is
-    # then dropped as FRAME. The traffic after it waits until the gap has been
-    # confirmed at ARB_WAIT and answered.
+    # then dropped as FRAME. A sends nothing more for 3,000 cycles, past
+    # ARB_WAIT.
     c = Case('hold_partial_frame', 186)
     cycle = c.setup(arb_wait=1000, high_water=100)
     packets = [c.feed.packet() for _ in range(50)]
