@@ -19,8 +19,9 @@ Clock and reset
 ---------------
 
 The block has one clock, ``i_clk``, timed for 450 MHz, and one synchronous
-active-low reset, ``i_rst_n``. Every output is defined from the first clock
-edge with reset asserted. After reset the lines take no packet until
+active-low reset, ``i_rst_n``. Every valid, ready and interrupt output is
+defined from the first clock edge with reset asserted, and a data output
+whenever its valid is high. After reset the lines take no packet until
 ``CTRL.ENABLE`` is set, and there is no baseline.
 
 Ports
@@ -224,8 +225,9 @@ Gap recovery
 ------------
 
 A gap opens when a decision finds no head that can be taken and line A or B
-holds a head that is ahead. Its end G is the lowest sequence among the heads ahead on A and B, taken
-afresh at every decision. Heads on R do not set G. The gap is confirmed at once
+holds a head that is ahead. Its end G is the lowest sequence among the heads
+ahead on A and B. G is set when the gap opens and lowered at every decision
+that takes nothing and finds a lower one. Heads on R do not set G. The gap is confirmed at once
 when both A and B hold heads that are ahead, and otherwise after ARB_WAIT
 cycles counted from the decision that opened it, which allows for skew between
 the lines. The wait restarts whenever N moves. A gap closes when N reaches G,
@@ -242,15 +244,22 @@ whenever N moves. When REQ_TIMEOUT cycles pass without N moving, one retry is
 used, [N, N + min(G - N, REQ_MAX)) is requested again, and the timer starts
 over. The first timeout after the confirmation or a move of N comes 3 cycles
 later than REQ_TIMEOUT, so the request sent then has left before a retry can
-fall due, even at a REQ_TIMEOUT of 1. A request waits while ``i_req_tready`` is
-low, and a retry that falls due while a request is still waiting is sent as
-that request. REQUESTS counts every request that leaves and RETRIES the ones
-sent by a timeout.
+fall due, even at a REQ_TIMEOUT of 1. At the two largest values of REQ_TIMEOUT
+the timer saturates, and that timeout comes 2 and 1 cycles later. A request
+waits while ``i_req_tready`` is low, and the retries that fall due while a
+request is still waiting are sent as one request behind it. REQUESTS counts
+every request that leaves and RETRIES the ones sent by a timeout.
+
+Each timer takes its register when it starts, so a write of ARB_WAIT or
+REQ_TIMEOUT reaches an open gap only at the next start of its timer. The wait
+starts when the gap opens and when N moves, and the progress timer at the
+confirmation, at a move of N and at a retry.
 
 A gap is declared lost:
 
 - at a timeout when no retry is left;
-- at its confirmation when ``CTRL.RECOVER`` is clear;
+- at its confirmation when ``CTRL.RECOVER`` is clear, and at once when
+  ``CTRL.RECOVER`` is cleared while it is confirmed;
 - at once while it is open (confirmed or not) when the words held behind it
   on line A or B exceed HIGH_WATER, or the descriptors held exceed three
   quarters of the line's descriptor FIFO (1,536 on A and B). What a line
