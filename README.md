@@ -296,7 +296,7 @@ column.
 | deliberate test bugs, 30 on drawn lines, each against one unit test or a list of top-level cases | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 0 survived, 0 errors, none waived (make mutants in CI), and 462 s alone with 4 jobs (make mutants-fh) | make mutants, make mutants-fh |
 | both lines at one beat every cycle, output ready | no backpressure, no drop | 0 drops on A and B (dual_rate_skew0, dual_rate_skew_a_lags, dual_rate_skew_b_lags) | make fh-test |
 | identical lines at full rate with skews of 0, 700 and 3,000 cycles | every message once, in order, no request | exact against the model, no request | make fh-test (dual_rate_*) |
-| last beat of an in-order packet on an idle block to the first event's TVALID | at most 16 cycles | 14 cycles | make fh-test (latency_idle) |
+| last beat of an in-order packet on an idle block to the first event's TVALID | at most 16 cycles | 14 cycles for a packet that starts with a book message (latency_idle), and 49 cycles where the first book message follows skipped ones (latency_leading_skipped, a listed known failure) | make fh-test (latency_idle, latency_leading_skipped) |
 | events a cycle at the output during a backlog | one a cycle | 1.0 | make fh-test (event_rate) |
 | messages a cycle through the decoder on clear-book, add and mixed book messages | one a cycle | 1.0, 1.0 and 1.0 | make unit-fh_decode |
 | a backlog of 3,000 cycles at full line rate held behind a gap | drains while both lines keep arriving | drained exactly, no drop | make fh-test (drain_behind_gap, fh3_lead_loss) |
@@ -346,6 +346,7 @@ says whether it misses one of the customer's requirements.
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
 | Rules the top-level host cannot reach | no | The top-level cases read held and live 64-bit high words under traffic (`wide_hold_traffic`), reset values, unmapped words during traffic, STATUS during open gaps (`status_gap`), writes with low strobes on every writable 32-bit register and SESSION_HI, and a read and a write of one register at once (`meet_read_write`), each against the model. A counter clear meeting a count and an IRQ clear meeting a new source are swept one cycle a round (`meet_counter_clear`, `meet_irq_clear`), and a read after each round may return the model's value for the write before or after the count. The ports do not show the cycle in which a count reaches its register, so a counter that reads 1 after meeting its clear in one cycle cannot be told from a count one cycle later. That rule, writes of a 64-bit low word with a strobe low, and saturation at 2^32 counts are tested only by `make unit-fh_cfg` and the `fh_regs` proof. That an IRQ bit stays set when its clear meets a new source is shown by the cover point `host_irq_clear_held` in `make fh-coverage`, not by a read, and IRQ clears meeting LOST or OVERFLOW are not made. Line R's overflow drop, which R never makes because it lowers TREADY instead, is the one coverage point left unreached. |
+| The latency target is missed behind skipped messages | yes, 16 cycles from the last beat of a packet to its first event | The decoder walks one message a cycle and a 32-byte window a cycle, as planned, so a packet whose first book message follows messages that are skipped (non-book or unknown types) gives its first event after those steps: 49 cycles in `latency_leading_skipped`, which stays in the suite as a known failure. A packet that starts with a book message takes 14 cycles (latency_idle). |
 | The feed handler's netlist runs two cases | no | `make fh-gl-test` runs one case (loss_both_recover) and `make fh-xcheck-gl` one short case (xcheck_basic, 4,869 cycles, because Icarus runs the netlist at about 16 cycles a second). Resets under traffic, resyncs, drops other than FRAME, overflow, the hold guard, timeouts and retries are not run on the netlist. `make fh-xcheck-rtl` runs the RTL as Yosys elaborates it, so a front-end fault common to it and synthesis is caught only by the model check. The measure probes of the testbench resolve on the netlist only because synthesis keeps the hierarchy. |
 | A packet ahead on R holds the answers behind it | no, the interface note states it | A head on R whose sequence is above N is held, so a packet sent unasked far ahead on R keeps the answers queued behind it from being taken. By the rules of the interface note, a gap below it then closes only through late copies on A or B or as a loss after the retries, and N passing the held head makes it a duplicate. |
 | A session change can count a lost range | no, the plan asks for it | After a SESSION_HI write, a new baseline above the old N counts [old N, baseline) as lost, although the new session's sequences do not continue the old ones. |
