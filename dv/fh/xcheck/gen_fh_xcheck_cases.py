@@ -13,11 +13,76 @@ import fh_model  # noqa: E402
 fh_model.LINE_WORDS = 512
 fh_model.REPLAY_WORDS = 512
 
+import collections  # noqa: E402
+
 import fh_wire as w  # noqa: E402
 import gen_fh_cases as fh_cases  # noqa: E402
 
 HIGH_WATER = 0x180  # reduced reset value
 SEED = 171
+DROP_REASONS = (fh_model.FRAME, fh_model.RUNT, fh_model.OVERSIZE, fh_model.SESSION, fh_model.MALFORMED,
+                fh_model.OVERFLOW)
+
+
+# MODEL TALLIES
+# The log says what each case makes happen in the reduced model, so a case list
+# can be judged by what it runs. The model's own counters clear at a reset, so
+# these are kept beside them and cleared per case.
+TALLY = collections.Counter()
+
+
+def tallied(method, count):
+    def wrapper(self, *args, **kwargs):
+        count(self, *args, **kwargs)
+        return method(self, *args, **kwargs)
+    return wrapper
+
+
+def count_line(self, line, name):
+    if name in DROP_REASONS or (name == 'DUP' and line.name == 'R'):
+        TALLY['%s %s' % (line.name, name)] += 1
+
+
+def count_block(self, name, amount=1):
+    if name in ('RETRIES', 'GAPS_LOST'):
+        TALLY[name] += 1
+
+
+def count_resync(self, new_session):
+    # The set-up's own ENABLE write is not a resync under traffic
+    if self.enable:
+        TALLY['RESYNCS'] += 1
+
+
+def count_hold(self):
+    if self.gap_open:
+        for name in ('A', 'B'):
+            line = self.lines[name]
+            line.settle(self.now)
+            if line.held() > self.high_water:
+                TALLY['hold on words'] += 1
+                return
+            if len(line.descs) > line.cap_desc * 3 // 4:
+                TALLY['hold on descriptors'] += 1
+                return
+
+
+def count_reset(self, length):
+    TALLY['resets'] += 1
+
+
+Model = fh_model.FeedHandler
+Model.bump_line = tallied(Model.bump_line, count_line)
+Model.bump = tallied(Model.bump, count_block)
+Model.resync = tallied(Model.resync, count_resync)
+Model.hold_guard = tallied(Model.hold_guard, count_hold)
+Model.do_reset = tallied(Model.do_reset, count_reset)
+
+
+def tallies():
+    names = ['%s %s' % (line, reason) for line in 'ABR' for reason in DROP_REASONS + ('DUP',)]
+    names += ['RESYNCS', 'resets', 'RETRIES', 'GAPS_LOST', 'hold on words', 'hold on descriptors']
+    return ', '.join('%s %d' % (name, TALLY[name]) for name in names if TALLY[name]) or 'none'
 
 
 # FOUR-STATE CASE
@@ -131,9 +196,11 @@ def main():
     for name in args.case:
         if name not in builders:
             raise SystemExit('no case %s in the block generator' % name)
+        TALLY.clear()
         c = builders[name]()
         end = c.finish()
         print('%-24s %7d cycles %6d events %3d requests' % (name, end, len(c.model.events), len(c.model.requests)))
+        print('%-24s %s' % ('', tallies()))
 
     c = xcheck_basic()
     end = c.finish()
