@@ -11,9 +11,14 @@ FX_PYTHON    ?= $(or $(PYTHON),python3)
 FX_IVERILOG  ?= iverilog
 FX_VVP       ?= vvp
 
-# The Verilator case is one of the block generator's, written again at the
-# reduced size. The four-state case is the generator's own.
-FH_GL_CASE   ?= loss_both_recover
+# The Verilator cases are the block generator's, written again at the reduced
+# size. The four-state case is the generator's own.
+FH_GL_CASES  ?= loss_both_recover reset_mid_packet fh2_resync_gap resync_meets drop_order drop_runt \
+                drop_oversize drop_keep overflow_both fh4_hold_words hold_descriptors event_base_top \
+                retry_answered_twice
+# Cases of FH_GL_CASES known to fail. They still run and are reported as known,
+# and do not fail the target.
+FH_GL_KNOWN  ?=
 FX_XCASE     := xcheck_basic
 
 FX_MODEL     := $(wildcard $(FX_ROOT)/dv/fh/model/*.py) $(FX_DIR)/gen_fh_xcheck_cases.py
@@ -31,6 +36,7 @@ FX_XHOST     := $(FX_ROOT)/dv/xcheck/qlb_xcheck_host.svh
 FX_XFLAGS    := -g2012 -I$(FX_ROOT)/dv/xcheck
 FX_MACRO     := $(FX_ROOT)/dv/asap7/fakeregfile_128x64.sv
 FX_SIMLIB     = $(shell $(FX_YOSYS)-config --datdir)/simlib.v
+FX_CHECK_PY  := $(FX_DIR)/check_fh_beats.py $(FX_ROOT)/dv/xcheck/check_beats.py
 FX_CHECK     := $(FX_PYTHON) $(FX_DIR)/check_fh_beats.py
 
 # Both simulators take the platform's cell models as they are
@@ -40,14 +46,20 @@ FX_GL_CELLS   = $(wildcard $(FX_CELLS)/*RVT*.v) $(FX_CELLS)/empty.v
 FX_RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+$(FX_SEED)
 FX_VFLAGS     = $(FH_VFLAGS) -DQLB_REDUCED
 
-.PHONY: fh-reduced-cases fh-gl-synth fh-gl-build fh-gl-test fh-xcheck-rtl fh-xcheck-gl fh-xcheck-fault
+.PHONY: FORCE fh-reduced-cases fh-gl-synth fh-gl-build fh-gl-test fh-xcheck-rtl fh-xcheck-gl fh-xcheck-fault
 
 # CASES
 fh-reduced-cases: $(FX_CASES)/done
 
-$(FX_CASES)/done: $(FX_MODEL)
-	mkdir -p $(FX_CASES)
-	$(FX_PYTHON) $(FX_DIR)/gen_fh_xcheck_cases.py --out $(FX_CASES) --case $(FH_GL_CASE) > $(FX_CASES)/gen.log 2>&1 \
+# The list file changes only when FH_GL_CASES does, so a new list writes the
+# cases again.
+$(FX_CASES)/list: FORCE
+	@mkdir -p $(@D)
+	@echo '$(FH_GL_CASES)' | cmp -s - $@ || echo '$(FH_GL_CASES)' > $@
+
+$(FX_CASES)/done: $(FX_MODEL) $(FX_CASES)/list
+	$(FX_PYTHON) $(FX_DIR)/gen_fh_xcheck_cases.py --out $(FX_CASES) $(addprefix --case ,$(FH_GL_CASES)) \
+	  > $(FX_CASES)/gen.log 2>&1 \
 	  || { cat $(FX_CASES)/gen.log; echo "fh-reduced-cases: the generator failed"; exit 1; }
 	@sed 's/^/fh-reduced-cases: /' $(FX_CASES)/gen.log
 	touch $@
@@ -95,23 +107,57 @@ $(FX_BUILD)/gl_tb/obj/Vqlb_fh_tb: $(FX_TB) $(FH_GL_NETLIST) $(FX_MACRO) $(FX_ROO
 	  $(FX_ROOT)/rtl/fh/qlb_fh_pkg.sv $(FX_GL_CELLS) $(FX_MACRO) $(FH_GL_NETLIST) $(FX_TB_FILES) \
 	  > $(FX_BUILD)/gl_tb/build.log 2>&1 || { tail -40 $(FX_BUILD)/gl_tb/build.log; exit 1; }
 
-# Each run passes only on its own result line. Both runs are made and judged
-# before the beat files are compared, so a differing run shows its first beat.
-FX_GL_TAG     = $(FH_GL_CASE)_seed$(FX_SEED)
-FX_TB_RUN     = $(1) +case=$(FH_GL_CASE) +cases=$(FX_CASES) +beats=$(2).beats $(FX_RUN_ARGS) > $(2).log 2>&1; \
-	if grep -q '^RESULT PASS $(FH_GL_CASE)$$' $(2).log && ! grep -q '^FAIL\|%Error' $(2).log; then \
-	  echo "fh-gl-test: $(3) pass, $$(grep -m1 '^cycles' $(2).log)"; \
-	else grep -m3 -A2 '^FAIL\|%Error' $(2).log | sed 's/^/fh-gl-test: /'; \
-	  echo "fh-gl-test: $(3) FAILED, full log in $(2).log"; status=1; fi
+# Each run passes only on its own result line, and its result file holds the
+# line that the target prints. A case passes when both runs pass and their beat
+# files are the same, cycle included. The runs of one case do not depend on each
+# other, so make -j2 runs two at a time.
+FX_LOGS       := $(FX_BUILD)/gl_tb/logs
+FX_TAG        := _seed$(FX_SEED)
+FX_RESULTS    := $(foreach case,$(FH_GL_CASES),$(FX_LOGS)/same_$(case)$(FX_TAG).result)
 
-fh-gl-test: $(FX_BUILD)/gl_tb/obj/Vqlb_fh_tb $(FX_BUILD)/rtl_tb/obj/Vqlb_fh_tb $(FX_CASES)/done
-	@mkdir -p $(FX_BUILD)/gl_tb/logs
-	@status=0; \
-	$(call FX_TB_RUN,$(FX_BUILD)/rtl_tb/obj/Vqlb_fh_tb,$(FX_BUILD)/gl_tb/logs/rtl_$(FX_GL_TAG),RTL); \
-	$(call FX_TB_RUN,$(FX_BUILD)/gl_tb/obj/Vqlb_fh_tb,$(FX_BUILD)/gl_tb/logs/gl_$(FX_GL_TAG),netlist); \
-	$(call FX_SCRIPT,same $(FX_BUILD)/gl_tb/logs/rtl_$(FX_GL_TAG).beats $(FX_BUILD)/gl_tb/logs/gl_$(FX_GL_TAG).beats,$(FX_BUILD)/gl_tb/logs/same_$(FX_GL_TAG).txt,fh-gl-test) \
-	  || status=1; \
-	exit $$status
+# $(1) binary, $(2) log and beat file without extension, $(3) the design's name
+FX_CASE_RUN   = $(1) +case=$* +cases=$(FX_CASES) +beats=$(2).beats $(FX_RUN_ARGS) > $(2).log 2>&1; \
+	if grep -q '^RESULT PASS $*$$' $(2).log && ! grep -q '^FAIL\|%Error' $(2).log; then \
+	  echo "pass $* $(3) pass, $$(grep -m1 '^cycles' $(2).log | cut -d' ' -f2) cycles in \
+	$$(grep -o 'walltime [0-9.]*' $(2).log | cut -d' ' -f2) s"; \
+	else echo "fail $* $(3) FAILED, $$(grep -m1 '^FAIL\|^RESULT\|%Error' $(2).log || echo 'no result line'), \
+	full log in $(2).log"; fi > $@.part; mv $@.part $@
+
+# Kept, so a case is run again only when its design, testbench or case changes
+.PRECIOUS: $(FX_LOGS)/rtl_%$(FX_TAG).result $(FX_LOGS)/gl_%$(FX_TAG).result
+
+$(FX_LOGS)/rtl_%$(FX_TAG).result: $(FX_BUILD)/rtl_tb/obj/Vqlb_fh_tb $(FX_CASES)/done
+	@mkdir -p $(@D)
+	@$(call FX_CASE_RUN,$<,$(FX_LOGS)/rtl_$*$(FX_TAG),RTL)
+
+$(FX_LOGS)/gl_%$(FX_TAG).result: $(FX_BUILD)/gl_tb/obj/Vqlb_fh_tb $(FX_CASES)/done
+	@mkdir -p $(@D)
+	@$(call FX_CASE_RUN,$<,$(FX_LOGS)/gl_$*$(FX_TAG),netlist)
+
+$(FX_LOGS)/same_%$(FX_TAG).result: $(FX_LOGS)/rtl_%$(FX_TAG).result $(FX_LOGS)/gl_%$(FX_TAG).result $(FX_CHECK_PY)
+	@$(FX_CHECK) same $(FX_LOGS)/rtl_$*$(FX_TAG).beats $(FX_LOGS)/gl_$*$(FX_TAG).beats \
+	  > $(FX_LOGS)/same_$*$(FX_TAG).txt 2>&1; result=$$?; \
+	{ cat $(FX_LOGS)/rtl_$*$(FX_TAG).result $(FX_LOGS)/gl_$*$(FX_TAG).result; \
+	  if [ $$result -eq 0 ]; then echo "pass $* $$(grep -m1 '^RESULT PASS' $(FX_LOGS)/same_$*$(FX_TAG).txt \
+	    | cut -d' ' -f3-)"; \
+	  else echo "fail $* beat comparison FAILED, $$(grep -m1 'FAIL' $(FX_LOGS)/same_$*$(FX_TAG).txt || echo 'no result line'), \
+	see $(FX_LOGS)/same_$*$(FX_TAG).txt"; fi; } > $@.part; mv $@.part $@
+
+# A known case that fails is counted as known, and one that passes is said to.
+fh-gl-test: $(FX_RESULTS)
+	@test -n "$(strip $(FH_GL_CASES))" || { echo "fh-gl-test: FH_GL_CASES is empty"; exit 1; }
+	@passed=0; failed=0; known=0; \
+	for case in $(FH_GL_CASES); do \
+	  file=$(FX_LOGS)/same_$${case}$(FX_TAG).result; \
+	  cut -d' ' -f2- $$file | sed 's/^/fh-gl-test: /'; \
+	  if [ "$$(grep -c '^pass ' $$file)" -eq 3 ]; then passed=$$((passed + 1)); \
+	    case " $(FH_GL_KNOWN) " in *" $$case "*) echo "fh-gl-test: $$case passes and is listed in FH_GL_KNOWN";; esac; \
+	  else case " $(FH_GL_KNOWN) " in \
+	    *" $$case "*) known=$$((known + 1)); echo "fh-gl-test: $$case known, listed in FH_GL_KNOWN";; \
+	    *) failed=$$((failed + 1));; esac; fi; \
+	done; \
+	echo "fh-gl-test: $$passed passed, $$failed failed, $$known known"; \
+	test $$failed -eq 0
 
 # FOUR-STATE RESET CHECK
 # Icarus does not parse the RTL, so the RTL run takes the design as Yosys
