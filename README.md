@@ -276,7 +276,7 @@ reset).
 | make fh-coverage, make fh-cov-test | line and branch coverage of `rtl/fh` and the hit count of every cover point of the feed handler's test plan over every case of `dv/tests/cases/fh`, on the testbench built with Verilator's line and branch counters (part of `make coverage`), and the per-case results of that run, which CI takes as the feed handler's test run |
 | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg | the unit testbenches of the arbiter with recovery, of the decoder and of the registers, each against its own model (part of `make unit`) |
 | make formal-fh_* | the feed handler's eight proof files at its small size (part of `make formal`), whose checkers are also bound into every top-level case |
-| make fh-gl-synth, make fh-gl-test | synthesis of the feed handler at the reduced size, and its top-level testbench on that netlist and on the RTL at the reduced size with one case, the two runs' beats compared cycle for cycle (outside CI) |
+| make fh-gl-synth, make fh-gl-test | synthesis of the feed handler at the reduced size, and its top-level testbench on that netlist and on the RTL at the reduced size with the cases of FH_GL_CASES, 13 by default, each run judged against the model and each case's two runs' beats compared cycle for cycle; `make -j2` runs two at a time (outside CI) |
 | make fh-xcheck-rtl, make fh-xcheck-gl | the four-state reset check of the feed handler in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist, with every output beat and register read judged against the model, and the netlist's beats compared with the RTL run's (outside CI); `make fh-xcheck-fault` runs it on a copy of the netlist with one gate changed, which must fail |
 | make mutants-fh | the feed handler's 30 deliberate test bugs alone (`make mutants` runs them with `qlb_top`'s in one pool of jobs, `make mutants-top` runs `qlb_top`'s alone) |
 | make fh-sys | the feed handler into `qlb_top`, both at the reduced size, against both models |
@@ -307,7 +307,7 @@ column.
 | netlist at the reduced size | | 68,803 cells with 18 register-file tiles | make fh-gl-synth |
 | control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles on both (134 events, 1 request, 60 reads, all as the model expects), and 244 beat lines of the netlist the same as the RTL run's, cycle included | make fh-xcheck-rtl, make fh-xcheck-gl |
 | the netlist comparison with one gate changed | fails | fails at the first differing event, edge 556 (order ID bit 0) | make fh-xcheck-fault |
-| netlist and RTL in Verilator on one case, reduced size | the model's events, requests and registers, and the same beats | both pass on loss_both_recover (77,759 cycles), 2,392 beat lines the same, cycle included (2,222 events, 4 requests) | make fh-gl-test |
+| netlist and RTL in Verilator on 13 cases, reduced size | the model's events, requests and registers, and the same beats | 13 passed, 0 failed on both, 515,074 cycles in all, 47,708 beat lines the same, cycle included, and 1,090 s of netlist run (10 minutes with -j2) | make fh-gl-test |
 | feed handler into `qlb_top` with single-line losses and one lost gap | both models match, one GAP and the stale flag in `qlb_top` | 2 cases on 2 seeds passed, GAP 1 and STALE 0x3 | make fh-sys |
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
 | worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 809.9 ps (arbiter), 915.1 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers) | make synth SYN_TOP=qlb_fh_<unit> |
