@@ -12,14 +12,14 @@ FX_IVERILOG  ?= iverilog
 FX_VVP       ?= vvp
 
 # The Verilator cases are the block generator's, written again at the reduced
-# size. The four-state case is the generator's own.
+# size. The four-state cases are the generator's own.
 FH_GL_CASES  ?= loss_both_recover reset_mid_packet fh2_resync_gap resync_meets drop_order drop_runt \
                 drop_oversize drop_keep overflow_both fh4_hold_words hold_descriptors event_base_top \
                 retry_answered_twice
 # Cases of FH_GL_CASES known to fail. They still run and are reported as known,
 # and do not fail the target.
 FH_GL_KNOWN  ?=
-FX_XCASE     := xcheck_basic
+FX_XCASES    ?= xcheck_basic xcheck_drops
 
 FX_MODEL     := $(wildcard $(FX_ROOT)/dv/fh/model/*.py) $(FX_DIR)/gen_fh_xcheck_cases.py
 FX_RTL       := $(wildcard $(FX_ROOT)/rtl/fh/*.sv $(FX_ROOT)/rtl/common/*.sv $(FX_ROOT)/rtl/asap7/*.sv) \
@@ -164,23 +164,18 @@ fh-gl-test: $(FX_RESULTS)
 # elaborates it, with processes turned into cells and nothing optimized.
 # Assertions are left out because Yosys does not read them all.
 FX_RUN        := $(FX_BUILD)/xcheck
-FX_XTAG       := $(FX_XCASE)
-FX_RTL_LOG    := $(FX_RUN)/rtl_$(FX_XTAG).log
-FX_RTL_BEATS  := $(FX_RUN)/rtl_$(FX_XTAG).beats
+FX_RTL_LOGS   := $(foreach case,$(FX_XCASES),$(FX_RUN)/rtl_$(case).log)
 FX_GL_NAME    ?= gl
-FX_GL_LOG     := $(FX_RUN)/$(FX_GL_NAME)_$(FX_XTAG).log
-FX_GL_BEATS   := $(FX_RUN)/$(FX_GL_NAME)_$(FX_XTAG).beats
-FX_XRUN_PLUS  := +case=$(FX_CASES)/$(FX_XCASE)
 
 # A four-state run passes only on its own result line and with no assertion
 # message from the macro model.
 FX_JUDGE = if grep -q '^RESULT PASS' $(1) && ! grep -q '^ERROR' $(1); then \
-	  grep -E '^(figure|unknown|RESULT)' $(1) | sed 's/^/$(2): /'; \
-	else grep -E '^(FAIL|ERROR|unknown|figure|RESULT)' $(1) | head -40 | sed 's/^/$(2): /'; \
+	  grep -E '^(figure|unknown|RESULT)' $(1) | sed "s/^/$(2): /"; \
+	else grep -E '^(FAIL|ERROR|unknown|figure|RESULT)' $(1) | head -40 | sed "s/^/$(2): /"; \
 	  echo "$(2): FAILED, full log in $(1)"; exit 1; fi
 
 # $(1) arguments of check_fh_beats.py, $(2) its output file, $(3) the target
-FX_SCRIPT = $(FX_CHECK) $(1) > $(2) 2>&1; result=$$?; sed 's/^/$(3): /' $(2); \
+FX_SCRIPT = $(FX_CHECK) $(1) > $(2) 2>&1; result=$$?; sed "s/^/$(3): /" $(2); \
 	test $$result -eq 0 || echo "$(3): FAILED, see $(2)"; test $$result -eq 0
 
 $(FX_RUN)/rtl.v: $(FX_RTL) $(FX_DIR)/fh_xcheck.mk
@@ -200,26 +195,34 @@ $(FX_RUN)/$(FX_GL_NAME).vvp: $(FX_XTB) $(FH_GL_NETLIST) $(FX_MACRO) $(FX_XHOST)
 
 # The RTL run is repeated only when its design, testbench or case changes, so the
 # netlist runs can take its beat file as the reference.
-$(FX_RTL_LOG): $(FX_RUN)/rtl.vvp $(FX_CASES)/done
-	$(FX_VVP) -n $< $(FX_XRUN_PLUS) +beats=$(FX_RTL_BEATS) > $@.part 2>&1 || true
+$(FX_RUN)/rtl_%.log: $(FX_RUN)/rtl.vvp $(FX_CASES)/done
+	$(FX_VVP) -n $< +case=$(FX_CASES)/$* +beats=$(FX_RUN)/rtl_$*.beats > $@.part 2>&1 || true
 	mv $@.part $@
 
-fh-xcheck-rtl: $(FX_RTL_LOG)
+fh-xcheck-rtl: $(FX_RTL_LOGS)
 	@status=0; \
-	( $(call FX_JUDGE,$<,fh-xcheck-rtl) ) || status=1; \
-	$(call FX_SCRIPT,model $(FX_RTL_BEATS) $(FX_CASES)/$(FX_XCASE),$(FX_RUN)/rtl_$(FX_XTAG)_model.txt,fh-xcheck-rtl) \
-	  || status=1; \
+	for case in $(FX_XCASES); do \
+	  stem=$(FX_RUN)/rtl_$$case; \
+	  ( $(call FX_JUDGE,$$stem.log,fh-xcheck-rtl $$case) ) || status=1; \
+	  $(call FX_SCRIPT,model $$stem.beats $(FX_CASES)/$$case,$${stem}_model.txt,fh-xcheck-rtl $$case) \
+	    || status=1; \
+	done; \
 	exit $$status
 
-# The three checks run and print even when one of them fails.
+# The three checks of each case run and print even when one of them fails.
 fh-xcheck-gl: fh-xcheck-rtl $(FX_RUN)/$(FX_GL_NAME).vvp $(FX_CASES)/done
-	$(FX_VVP) -n $(FX_RUN)/$(FX_GL_NAME).vvp $(FX_XRUN_PLUS) +beats=$(FX_GL_BEATS) > $(FX_GL_LOG) 2>&1 || true
 	@status=0; \
-	( $(call FX_JUDGE,$(FX_GL_LOG),fh-xcheck-gl) ) || status=1; \
-	$(call FX_SCRIPT,same $(FX_RTL_BEATS) $(FX_GL_BEATS),$(FX_RUN)/$(FX_GL_NAME)_$(FX_XTAG)_same.txt,fh-xcheck-gl) \
-	  || status=1; \
-	$(call FX_SCRIPT,model $(FX_GL_BEATS) $(FX_CASES)/$(FX_XCASE),$(FX_RUN)/$(FX_GL_NAME)_$(FX_XTAG)_model.txt,fh-xcheck-gl) \
-	  || status=1; \
+	for case in $(FX_XCASES); do \
+	  stem=$(FX_RUN)/$(FX_GL_NAME)_$$case; \
+	  start=$$(date +%s); \
+	  $(FX_VVP) -n $(FX_RUN)/$(FX_GL_NAME).vvp +case=$(FX_CASES)/$$case +beats=$$stem.beats > $$stem.log 2>&1; \
+	  echo "fh-xcheck-gl $$case: figure netlist_run=$$(($$(date +%s) - start)) s"; \
+	  ( $(call FX_JUDGE,$$stem.log,fh-xcheck-gl $$case) ) || status=1; \
+	  $(call FX_SCRIPT,same $(FX_RUN)/rtl_$$case.beats $$stem.beats,$${stem}_same.txt,fh-xcheck-gl $$case) \
+	    || status=1; \
+	  $(call FX_SCRIPT,model $$stem.beats $(FX_CASES)/$$case,$${stem}_model.txt,fh-xcheck-gl $$case) \
+	    || status=1; \
+	done; \
 	exit $$status
 
 # PLANTED GATE FAULT
@@ -233,6 +236,7 @@ FH_FAULT_CELL    ?= _3782_
 FH_FAULT_FROM    ?= OA21x2_ASAP7_75t_R
 FH_FAULT_TO      ?= AO21x2_ASAP7_75t_R
 FX_FAULT_NETLIST := $(FX_RUN)/fault_netlist.v
+FX_XTAG          := $(firstword $(FX_XCASES))
 
 $(FX_FAULT_NETLIST): $(FX_SYNTH_NETLIST) $(FX_DIR)/fh_xcheck.mk
 	mkdir -p $(@D)
@@ -244,10 +248,11 @@ $(FX_FAULT_NETLIST): $(FX_SYNTH_NETLIST) $(FX_DIR)/fh_xcheck.mk
 	  || { echo 'fh-xcheck-fault: no single $(FH_FAULT_FROM) cell $(FH_FAULT_CELL) in $(FH_FAULT_MODULE)'; exit 1; }
 	mv $@.part $@
 
+# The fault runs on the first four-state case only.
 fh-xcheck-fault: $(FX_FAULT_NETLIST) fh-xcheck-rtl
 	@$(MAKE) --no-print-directory fh-xcheck-gl FH_GL_NETLIST=$(FX_FAULT_NETLIST) FX_GL_NAME=fault \
-	  > $(FX_RUN)/fault_$(FX_XTAG).txt 2>&1; result=$$?; \
-	grep -A2 'FAIL first differing beat' $(FX_RUN)/fault_$(FX_XTAG).txt | sed 's/^fh-xcheck-gl: /fh-xcheck-fault: /'; \
+	  FX_XCASES=$(FX_XTAG) > $(FX_RUN)/fault_$(FX_XTAG).txt 2>&1; result=$$?; \
+	grep -A2 'FAIL first differing beat' $(FX_RUN)/fault_$(FX_XTAG).txt | sed 's/^fh-xcheck-gl /fh-xcheck-fault /'; \
 	if [ $$result -ne 0 ] && grep -q 'FAIL first differing beat' $(FX_RUN)/fault_$(FX_XTAG).txt; then \
 	  echo 'fh-xcheck-fault: PASS, fh-xcheck-gl fails on the netlist with $(FH_FAULT_CELL) of $(FH_FAULT_MODULE) as $(FH_FAULT_TO)'; \
 	else tail -20 $(FX_RUN)/fault_$(FX_XTAG).txt; \

@@ -98,6 +98,41 @@ def xcheck_basic():
     return c
 
 
+# A second short case for the drops and a resync: RUNT, OVERSIZE, SESSION and
+# MALFORMED (count, length, walk and TKEEP) on A and B with the other line
+# covering each, faulty unasked packets on R, then a CTRL.RESYNC that loses the
+# range up to the new baseline.
+def xcheck_drops():
+    c = fh_cases.Case('xcheck_drops', SEED + 1, ev_ready=90)
+    cycle = c.setup(high_water=HIGH_WATER, arb_wait=600)
+    packets = [c.feed.packet(c.rng.randrange(1, 6)) for _ in range(24)]
+    swap_a = {3: (fh_cases.runt(packets[3], 17), 0), 7: (fh_cases.bad_session(packets[7]), 0),
+              11: (fh_cases.bad_count(packets[11]), 0), 15: (fh_cases.underrun(packets[15]), 0)}
+    # The oversize copy holds B for 185 beats, and a line of lower priority may lag
+    swap_b = {5: (fh_cases.bad_length(packets[5], 2), 0), 9: (fh_cases.overrun(packets[9]), 0),
+              13: (fh_cases.runt(packets[13], 8), 0), 17: (packets[17], 1),
+              19: (fh_cases.oversize(fh_cases.SID, w.header(packets[19])[1], 185), 0)}
+    cycle = c.dual(packets, cycle, spacing=60, swap_a=swap_a, swap_b=swap_b)
+
+    # TKEEP faults at TLAST on A, with B's copy good
+    for keep in (0x00, 0x05):
+        payload = c.feed.packet(c.rng.randrange(1, 4))
+        while len(payload) % 8 in (0, 1):
+            payload = c.feed.packet(c.rng.randrange(1, 4))
+        c.send('A', cycle, payload, 0, keep)
+        c.send('B', cycle, payload)
+        cycle += 60
+    for index, (fault, user) in enumerate(((fh_cases.runt(packets[0], 12), 0), (fh_cases.bad_session(packets[1]), 0),
+                                          (fh_cases.bad_count(packets[2], -1), 0), (packets[4], 1))):
+        c.replay(cycle + 40 * index, fault, user)
+
+    c.write(cycle + 300, fh_model.CTRL, fh_model.CTRL_ENABLE | fh_model.CTRL_RECOVER | fh_model.CTRL_RESYNC)
+    cycle = c.throwaway(cycle + 500)
+    c.feed.seq += 40
+    c.dual([c.feed.packet(c.rng.randrange(1, 6)) for _ in range(12)], cycle, spacing=60)
+    return c
+
+
 # Each request is answered from the server's copies as the model answers it:
 # the packets of the answer, delay cycles after the request beat moved.
 def answers(c):
@@ -128,6 +163,10 @@ def beats(payload, user, keep, rng):
         yield (data, last_keep if last else rng.randrange(256), int(last), user if last else rng.randrange(2))
 
 
+# Knobs of the block testbench that the four-state one has no model for
+UNRUN_KNOBS = {'ev_stall': '0', 'ev_every': '0', 'req_ready': '100', 'r_valid': '100'}
+
+
 def convert(out, name, replies):
     rng = random.Random(SEED)
     lines, replay, host, reads, knobs = [], [], [], [], {}
@@ -139,6 +178,8 @@ def convert(out, name, replies):
                 continue
             kind = fields[0]
             if kind == 'K':
+                if fields[1] in UNRUN_KNOBS and fields[2] != UNRUN_KNOBS[fields[1]]:
+                    raise SystemExit('%s.fh: knob %s is not run by the four-state testbench' % (name, fields[1]))
                 knobs[fields[1]] = fields[2]
             elif kind in 'AB':
                 keep = int(fields[4], 16) if len(fields) > 4 else None
@@ -202,11 +243,14 @@ def main():
         print('%-24s %7d cycles %6d events %3d requests' % (name, end, len(c.model.events), len(c.model.requests)))
         print('%-24s %s' % ('', tallies()))
 
-    c = xcheck_basic()
-    end = c.finish()
-    counts = convert(args.out, c.name, answers(c))
-    print('%-24s %7d cycles %6d events %3d requests, %d line beats, %d unasked R beats, %d host lines'
-          % (c.name, end, len(c.model.events), len(c.model.requests), *counts))
+    for build in (xcheck_basic, xcheck_drops):
+        TALLY.clear()
+        c = build()
+        end = c.finish()
+        counts = convert(args.out, c.name, answers(c))
+        print('%-24s %7d cycles %6d events %3d requests, %d line beats, %d unasked R beats, %d host lines'
+              % (c.name, end, len(c.model.events), len(c.model.requests), *counts))
+        print('%-24s %s' % ('', tallies()))
 
 
 if __name__ == '__main__':
