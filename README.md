@@ -277,7 +277,7 @@ reset).
 | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg | the unit testbenches of the arbiter with recovery, of the decoder and of the registers, each against its own model (part of `make unit`) |
 | make formal-fh_* | the feed handler's eight proof files at its small size (part of `make formal`), whose checkers are also bound into every top-level case |
 | make fh-gl-synth, make fh-gl-test | synthesis of the feed handler at the reduced size, and its top-level testbench on that netlist and on the RTL at the reduced size with the cases of FH_GL_CASES, 13 by default, each run judged against the model and each case's two runs' beats compared cycle for cycle; `make -j2` runs two at a time (outside CI) |
-| make fh-xcheck-rtl, make fh-xcheck-gl | the four-state reset check of the feed handler in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist, with every output beat and register read judged against the model, and the netlist's beats compared with the RTL run's (outside CI); `make fh-xcheck-fault` runs it on a copy of the netlist with one gate changed, which must fail |
+| make fh-xcheck-rtl, make fh-xcheck-gl | the four-state reset check of the feed handler in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist, with two short cases (xcheck_basic, and xcheck_drops with the drops and a resync), every output beat and register read judged against the model, and the netlist's beats compared with the RTL run's (outside CI); `make fh-xcheck-fault` runs xcheck_basic on a copy of the netlist with one gate changed, which must fail |
 | make mutants-fh | the feed handler's 30 deliberate test bugs alone (`make mutants` runs them with `qlb_top`'s in one pool of jobs, `make mutants-top` runs `qlb_top`'s alone) |
 | make fh-sys | the feed handler into `qlb_top`, both at the reduced size, against both models |
 | make model | the two Murphi models of arbitration and recovery (outside CI, Debian package rumur) |
@@ -305,7 +305,7 @@ column.
 | longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,003 cycles | make fh-test (answer_none) |
 | unit testbenches | every case passes | 33 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
 | netlist at the reduced size | | 68,803 cells with 18 register-file tiles | make fh-gl-synth |
-| control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles on both (134 events, 1 request, 60 reads, all as the model expects), and 244 beat lines of the netlist the same as the RTL run's, cycle included | make fh-xcheck-rtl, make fh-xcheck-gl |
+| control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles of xcheck_basic (134 events, 1 request, 60 reads) and 5,683 cycles of xcheck_drops (103 events, 60 reads) on both, all as the model expects, and 244 and 204 beat lines of the netlist the same as the RTL run's, cycle included, with netlist runs of 145 s and 184 s | make fh-xcheck-rtl, make fh-xcheck-gl |
 | the netlist comparison with one gate changed | fails | fails at the first differing event, edge 556 (order ID bit 0) | make fh-xcheck-fault |
 | netlist and RTL in Verilator on 13 cases, reduced size | the model's events, requests and registers, and the same beats | 13 passed, 0 failed on both, 515,074 cycles in all, 47,708 beat lines the same, cycle included, and 1,090 s of netlist run (10 minutes with -j2) | make fh-gl-test |
 | feed handler into `qlb_top` with single-line losses and one lost gap | both models match, one GAP and the stale flag in `qlb_top` | 2 cases on 2 seeds passed, GAP 1 and STALE 0x3 | make fh-sys |
