@@ -75,6 +75,7 @@ READ_LATENCY = 8  # cycles from a take to its first event
 READER_QUEUE = 4
 READ_WORDS = 4  # words the reader takes a cycle
 TAKE_LAG = 64  # cycles the design's last take may trail the model's
+WRITE_SLACK = 10  # cycles a host write may land after the model applies it
 SETTLED = 1000  # quiet cycles before a read during traffic has one value
 
 
@@ -342,6 +343,7 @@ class FeedHandler:
         self.last_move = self.now
         self.in_reset = False
         self.held_high = {}
+        self.timer_writes = {ARB_WAIT: None, REQ_TIMEOUT: None}
 
     def close_gap(self):
         self.gap_open = False
@@ -353,6 +355,10 @@ class FeedHandler:
         self.retries_left = 0
         self.timer_start = 0
         self.timer_alt = 0
+        self.wait_value = 0
+        self.timeout_value = 1
+        self.wait_loaded = 0
+        self.timeout_loaded = 0
 
     # STIMULUS
 
@@ -467,7 +473,14 @@ class FeedHandler:
                 for line in self.lines.values():
                     line.discard = True
             self.enable = enable
-            self.recover = bool(value & CTRL_RECOVER)
+            recover, self.recover = self.recover, bool(value & CTRL_RECOVER)
+            if recover and not self.recover and self.gap_open and self.gap_confirmed:
+                # A resync in the same write closes the gap, and the note does
+                # not order the two
+                if value & CTRL_RESYNC:
+                    self.hazard('RECOVER cleared by a resync')
+                self.check_timer_edge('RECOVER clear', self.now, self.now + WRITE_LATENCY)
+                self.lose(self.next_seq, self.gap_end)
             if value & CTRL_COUNTER_CLEAR:
                 self.counts = dict.fromkeys(BLOCK_COUNTERS, 0)
                 for line in self.lines.values():
@@ -486,9 +499,11 @@ class FeedHandler:
         elif addr == EVENT_BASE_HI:
             self.event_base = value << 32 | self.event_base_lo
         elif addr == ARB_WAIT:
-            self.arb_wait = value & 0xFFFFFF
+            old, self.arb_wait = self.arb_wait, value & 0xFFFFFF
+            self.timer_written(ARB_WAIT, old, self.arb_wait)
         elif addr == REQ_TIMEOUT:
-            self.req_timeout = value & 0xFFFFFF
+            old, self.req_timeout = self.req_timeout, value & 0xFFFFFF
+            self.timer_written(REQ_TIMEOUT, old, self.req_timeout)
         elif addr == REQ_RETRIES:
             self.req_retries = value & 0xFF
         elif addr == REQ_MAX:
@@ -667,6 +682,7 @@ class FeedHandler:
                 self.gap_open = True
                 self.gap_confirmed = False
                 self.gap_start = self.now
+                self.load_wait()
             if len(ahead) == 2 and not self.gap_confirmed:
                 self.confirm()
                 return True
@@ -715,6 +731,10 @@ class FeedHandler:
             return
         self.retries_left = self.req_retries
         self.timer_start = self.timer_alt = self.now
+        if self.gap_confirmed:
+            self.load_timeout()
+        else:
+            self.load_wait()
         if self.gap_confirmed and self.req_active and self.next_seq >= self.req_end:
             self.send_request(retry=False)
 
@@ -741,6 +761,7 @@ class FeedHandler:
         self.req_end = seq + count
         self.timer_start = self.now
         self.timer_alt = self.now if retry else self.last_move
+        self.load_timeout()
         self.bump('REQUESTS')
         if retry:
             self.bump('RETRIES')
@@ -817,6 +838,39 @@ class FeedHandler:
         return False
 
     # TIMERS
+    # Each timer takes its register when it starts. A host write may land up
+    # to WRITE_SLACK after the model applies it, and the design may start a
+    # timer up to TAKE_LAG later behind a run of takes, so a write that changes
+    # the register that close to a start may land on either side of it.
+
+    def load_wait(self):
+        self.wait_value = self.arb_wait
+        self.wait_loaded = self.now
+        self.check_timer_write(ARB_WAIT)
+
+    def load_timeout(self):
+        self.timeout_value = max(self.req_timeout, 1)  # a timeout of 0 acts as 1
+        self.timeout_loaded = self.now
+        self.check_timer_write(REQ_TIMEOUT)
+
+    def check_timer_write(self, addr):
+        written = self.timer_writes[addr]
+        if written is not None and self.now - written <= WRITE_SLACK:
+            self.hazard('%s written as its timer starts' % ('ARB_WAIT' if addr == ARB_WAIT else 'REQ_TIMEOUT'))
+
+    def timer_written(self, addr, old, new):
+        if old == new:
+            return
+        self.timer_writes[addr] = self.now
+        if addr == ARB_WAIT and self.gap_open and not self.gap_confirmed:
+            started = self.wait_loaded
+        elif addr == REQ_TIMEOUT and self.gap_open and self.gap_confirmed and self.req_active:
+            started = self.timeout_loaded
+            old, new = max(old, 1), max(new, 1)
+        else:
+            return
+        if old != new and self.now - started <= TAKE_LAG + EDGE:
+            self.hazard('%s written as its timer starts' % ('ARB_WAIT' if addr == ARB_WAIT else 'REQ_TIMEOUT'))
 
     def deadline_window(self):
         # The model counts the wait and the timeout from the later of the last
@@ -827,11 +881,10 @@ class FeedHandler:
         if not self.gap_confirmed:
             low = min(self.gap_start, self.last_move)
             high = max(self.gap_start, self.last_move)
-            return low + self.arb_wait, high + self.arb_wait
+            return low + self.wait_value, high + self.wait_value
         if self.req_active:
             high = max(self.timer_start, self.last_move)
-            timeout = max(self.req_timeout, 1)  # a timeout of 0 acts as 1
-            return min(self.timer_alt, high) + timeout, high + timeout
+            return min(self.timer_alt, high) + self.timeout_value, high + self.timeout_value
         return None
 
     def deadline(self):

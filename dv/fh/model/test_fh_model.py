@@ -202,6 +202,48 @@ stream(model, 'B', 4000, [pkt(1, 2), pkt(3, 3)])
 model.run()
 check('late copy after a loss', (model.line_count('B', 'DUP'), model.counts['GAPS_LOST']), (2, 1))
 
+# Each timer takes its register when it starts
+model = block(server, ARB_WAIT=1000)
+stream(model, 'A', 1000, [pkt(1, 2), pkt(6, 2)])
+model.write(1500, ARB_WAIT, 100)
+stream(model, 'A', 5000, [pkt(20, 1)])
+model.run()
+check('ARB_WAIT written in an open gap waits for the next gap', [t for _, _, _, t in model.requests], [2208, 5105])
+check('ARB_WAIT written in an open gap is no hazard', model.hazards, [])
+
+model = block(ReplayServer(session=SID), REQ_TIMEOUT=5000, REQ_RETRIES=2)
+stream(model, 'A', 1000, [pkt(1, 2), pkt(8, 2)])
+stream(model, 'B', 1000, [pkt(1, 2), pkt(8, 2)])
+model.write(2000, REQ_TIMEOUT, 1000)
+model.run()
+check('REQ_TIMEOUT written in a confirmed gap waits for the retry', [t for _, _, _, t in model.requests],
+      [1208, 6208, 7208])
+check('REQ_TIMEOUT written in a confirmed gap, loss', (model.counts['GAPS_LOST'], model.events[2][4]), (1, 8208))
+
+model = block(server, ARB_WAIT=1000)
+stream(model, 'A', 1000, [pkt(1, 2), pkt(6, 2)])
+model.write(1200, ARB_WAIT, 100)
+model.run()
+check('ARB_WAIT written as the gap opens is a hazard', sorted(set(h for _, h in model.hazards)),
+      ['ARB_WAIT written as its timer starts'])
+
+# RECOVER cleared while a gap is confirmed loses it at once
+model = block(ReplayServer(session=SID), REQ_TIMEOUT=5000)
+stream(model, 'A', 1000, [pkt(1, 2), pkt(8, 2)])
+stream(model, 'B', 1000, [pkt(1, 2), pkt(8, 2)])
+model.write(2000, CTRL, 1)
+model.run()
+check('RECOVER cleared while confirmed', (model.counts['REQUESTS'], model.counts['GAPS_LOST'], model.events[2][4]),
+      (1, 1, 2004))
+check('RECOVER cleared while confirmed, skip', event_seqs(model), [1, 2, 4, 5])
+
+model = block(server, ARB_WAIT=1000)
+stream(model, 'A', 1000, [pkt(1, 2), pkt(6, 2)])
+model.write(1500, CTRL, 1)
+model.run()
+check('RECOVER cleared while open waits for the confirmation',
+      (model.requests, model.counts['GAPS_LOST'], model.events[2][4]), ([], 1, 2208))
+
 model = block(server)
 stream(model, 'A', 1000, [pkt(1, 2), w.heartbeat(SID, 5)])
 stream(model, 'B', 1000, [pkt(1, 2), w.heartbeat(SID, 5)])
