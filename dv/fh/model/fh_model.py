@@ -76,6 +76,7 @@ READER_QUEUE = 4
 READ_WORDS = 4  # words the reader takes a cycle
 TAKE_LAG = 64  # cycles the design's last take may trail the model's
 WRITE_SLACK = 10  # cycles a host write may land after the model applies it
+GUARD_EDGE = 4  # beats from the end of a packet where the hold guard is not exact
 SETTLED = 1000  # quiet cycles before a read during traffic has one value
 
 
@@ -246,6 +247,7 @@ class Line:
         self.descs = deque()
         self.used = 0
         self.discard = True
+        self.writing = None  # the packet being written: (first cycle, words written, cycle its words go)
         self.releases = deque()
         self.pending = deque()  # popped, words still in use: (cycle freed, words)
         self.last_release = 0
@@ -273,8 +275,21 @@ class Line:
     def release_soon(self, now):
         return sum(nwords for cycle, nwords in self.pending if cycle <= now + EDGE)
 
-    def held(self):
+    # What a line holds runs from its head to its write pointer, so the words
+    # of a packet being written count, one a beat, until it is stored or dropped
+    def held(self, now):
+        return self.held_stored() + self.partial(now)
+
+    def held_stored(self):
         return self.used - sum(nwords for _, nwords in self.pending)
+
+    def partial(self, now):
+        if self.writing is None:
+            return 0
+        first, written, gone = self.writing
+        if now < first or now > gone:
+            return 0
+        return min(now - first + 1, written)
 
     def flush(self, now):
         while self.descs:
@@ -344,6 +359,7 @@ class FeedHandler:
         self.in_reset = False
         self.held_high = {}
         self.timer_writes = {ARB_WAIT: None, REQ_TIMEOUT: None}
+        self.high_water_written = None
 
     def close_gap(self):
         self.gap_open = False
@@ -371,6 +387,8 @@ class FeedHandler:
 
     def packet(self, line, first, payload, user=0, keep=None):
         last = first + words(len(payload)) - 1
+        if line != 'R':
+            self.push(first, 'start', (line, first, payload, user, keep))
         self.push(last, 'packet', (line, first, payload, user, keep))
         self.note_arrival(line, last, payload)
         return last
@@ -432,11 +450,14 @@ class FeedHandler:
             self.r_unasked = []
         while True:
             deadline = self.deadline()
-            if not self.queue and deadline is None:
+            guard = self.guard_deadline()
+            wake = min(cycle for cycle in (deadline, guard, float('inf')) if cycle is not None)
+            if not self.queue and wake == float('inf'):
                 break
-            if deadline is not None and (not self.queue or deadline <= self.queue[0][0]):
-                self.now = max(self.now, deadline)
-                self.fire_timer()
+            if wake != float('inf') and (not self.queue or wake <= self.queue[0][0]):
+                self.now = max(self.now, wake)
+                if deadline is not None and deadline <= wake:
+                    self.fire_timer()
                 self.decide()
                 continue
             self.now = self.queue[0][0]
@@ -472,6 +493,7 @@ class FeedHandler:
                 self.edge_check('ENABLE rise')
                 for line in self.lines.values():
                     line.discard = True
+                    line.writing = None
             self.enable = enable
             recover, self.recover = self.recover, bool(value & CTRL_RECOVER)
             if recover and not self.recover and self.gap_open and self.gap_confirmed:
@@ -509,6 +531,8 @@ class FeedHandler:
         elif addr == REQ_MAX:
             self.req_max = (value & 0xFFFF) or 1
         elif addr == HIGH_WATER:
+            if value & 0xFFFF != self.high_water:
+                self.high_water_written = self.now
             self.high_water = value & 0xFFFF
         elif addr == IRQ_STATUS:
             self.irq_status &= ~value & 7
@@ -528,6 +552,7 @@ class FeedHandler:
         for line in self.lines.values():
             line.flush(self.now)
             line.discard = True
+            line.writing = None
         # A resync that finds no baseline keeps the old N and skips nothing
         if self.based:
             self.had_base = True
@@ -579,10 +604,32 @@ class FeedHandler:
 
     # LINE INPUT
 
+    # The words a packet on A or B writes before it is stored or dropped. A drop
+    # found before TLAST stops the writes at its beat, and a full buffer stops
+    # them where it fills.
+    def do_start(self, data):
+        name, first, payload, user, keep = data
+        line = self.lines[name]
+        line.writing = None
+        if self.in_reset or not self.enable or line.discard:
+            return
+        beats = words(len(payload))
+        reason, beat = check_packet(payload, user, self.session, keep)
+        line.settle(self.now)
+        if reason is not None and beat < beats:
+            written, gone = beat - 1, first + beat - 2
+        else:
+            written, gone = beats, first + beats - 1
+        written = min(written, max(0, line.cap_words - line.used))
+        line.writing = (first, written, gone)
+        line.writing_dropped = reason is not None
+        line.writing_seq = struct.unpack('>Q', payload[8:16])[0] if len(payload) >= HDR_BYTES else None
+
     def do_packet(self, data):
         name, first, payload, user, keep = data
         line = self.lines[name]
         self.last_activity = max(self.last_activity, self.now)
+        line.writing = None
         if self.in_reset or not self.enable:
             return
         if line.discard:
@@ -828,14 +875,44 @@ class FeedHandler:
         for name in ('A', 'B'):
             line = self.lines[name]
             line.settle(self.now)
-            if line.held() > self.high_water or len(line.descs) > line.cap_desc * 3 // 4:
+            if line.held(self.now) > self.high_water or len(line.descs) > line.cap_desc * 3 // 4:
                 self.check_timer_edge('hold guard', self.now - MAX_BEATS, self.now)
+                self.check_guard_edge(line)
+                if self.high_water_written is not None and self.now - self.high_water_written <= WRITE_SLACK:
+                    self.hazard('hold guard at a HIGH_WATER write')
                 window = self.deadline_window()
                 if window is not None and window[0] - self.margin < self.now:
                     self.hazard('hold guard near a timer edge')
                 self.lose(self.next_seq, self.gap_end)
                 return True
         return False
+
+    # The first beat at which the words held on A or B pass HIGH_WATER while a
+    # packet is written
+    def guard_deadline(self):
+        if not self.gap_open:
+            return None
+        found = None
+        for name in ('A', 'B'):
+            line = self.lines[name]
+            if line.writing is None:
+                continue
+            first, written, gone = line.writing
+            crossing = first + self.high_water - line.held_stored()
+            if self.now < crossing <= min(gone, first + written - 1):
+                found = crossing if found is None else min(found, crossing)
+        return found
+
+    # The design counts the held words a few cycles after the write, so a
+    # crossing in the last beats of a packet that is then dropped, taken or
+    # popped may go unseen there
+    def check_guard_edge(self, line):
+        if line.partial(self.now) == 0 or line.held_stored() > self.high_water:
+            return
+        first, written, gone = line.writing
+        ahead = line.writing_seq is not None and line.writing_seq > self.next_seq
+        if min(gone, first + written - 1) - self.now < GUARD_EDGE and (line.writing_dropped or not ahead):
+            self.hazard('hold guard in the last beats of a packet on %s' % line.name)
 
     # TIMERS
     # Each timer takes its register when it starts. A host write may land up

@@ -331,7 +331,26 @@ stream(model, 'A', 1000, [pkt(1, 1), pkt(3, 1), pkt(4, 1), pkt(5, 1)] + [pkt(6 +
 stream(model, 'B', 1000, [pkt(1, 1), pkt(3, 1), pkt(4, 1), pkt(5, 1)] + [pkt(6 + i, 1) for i in range(30)], 50)
 model.run()
 check('word guard', (model.counts['GAPS_LOST'], model.counts['REQUESTS'], len(model.events)), (1, 1, 34))
-check('guard fires when held words pass the mark', model.events[1][4], 1000 + 50 * 17 + 5)
+# Sixteen packets of 6 words are held, and the fifth beat of the next one
+# makes 101
+check('guard fires when held words pass the mark', model.events[1][4], 1000 + 50 * 17 + 4)
+
+# The words of a packet being written are held, also one that is then dropped
+
+
+def partial_frame(body):
+    model = block(ReplayServer(session=SID), HIGH_WATER=100, ARB_WAIT=1000)
+    stream(model, 'A', 1000, [pkt(1, 2), pkt(6, 2)])
+    model.packet('A', 1400, w.packet(SID, 8, [w.other(w.TRADE, body)]), 1)
+    return model.run()
+
+
+model = partial_frame(1150)
+check('guard counts a packet being written',
+      (model.counts['GAPS_LOST'], model.counts['MSGS_LOST'], model.requests, model.events[2][4]), (1, 3, [], 1491))
+check('guard counts a packet being written, frame drop', model.line_count('A', FRAME), 1)
+check('guard in the last beats of a dropped packet', sorted(set(h for _, h in partial_frame(740).hazards)),
+      ['hold guard in the last beats of a packet on A'])
 
 small = [w.packet(SID, 3 + i, [w.clear(1)]) for i in range(1600)]
 model = block(ReplayServer(session=SID), HIGH_WATER=0xFFFF)
