@@ -73,6 +73,7 @@ REQ_LATENCY = 2
 EDGE = 40
 READ_LATENCY = 8  # cycles from a take to its first event
 READER_QUEUE = 4
+EV_FIFO = 16
 READ_WORDS = 4  # words the reader takes a cycle
 TAKE_LAG = 64  # cycles the design's last take may trail the model's
 WRITE_SLACK = 10  # cycles a host write may land after the model applies it
@@ -311,10 +312,13 @@ class FeedHandler:
         self.order = 0
         self.arrivals = {name: [] for name in LINES}
         self.events = []
+        self.event_done = []  # cycle the model's decoder has walked each event's packet
+        self.tid_either = {}  # event index to the old and new FEED it may carry
         self.requests = []
         self.hazards = []
         self.probes = {}
         self.exact_reads = True  # cleared for a slow consumer, whose backlog the model does not time
+        self.ready = None  # whether i_ev_tready can be high in a cycle, when the consumer's rule is known
         self.r_plan = []  # (start, last, due, order, payload, user, token) of each packet on R
         self.r_cancelled = set()
         self.r_unasked = []
@@ -358,6 +362,7 @@ class FeedHandler:
         self.last_move = self.now
         self.in_reset = False
         self.held_high = {}
+        self.feed_written = None  # (cycle, old FEED) of the last FEED change
         self.timer_writes = {ARB_WAIT: None, REQ_TIMEOUT: None}
         self.high_water_written = None
 
@@ -515,6 +520,8 @@ class FeedHandler:
             self.session = value << 32 | self.session_lo
             self.resync(new_session=True)
         elif addr == FEED:
+            if value & 3 != self.feed:
+                self.feed_changed(value & 3)
             self.feed = value & 3
         elif addr == EVENT_BASE_LO:
             self.event_base_lo = value
@@ -982,6 +989,41 @@ class FeedHandler:
             self.lose(self.next_seq, self.gap_end)
         self.last_activity = max(self.last_activity, self.now)
 
+    # An event carries the FEED of the cycle it entered the event FIFO, which
+    # the model does not time. The events taken before a FEED change may carry
+    # either value, back to those that the decoder has surely walked with a
+    # fast consumer, or to the last change with a slow one, and the testbench
+    # checks that the value changes once in the stream.
+    def feed_changed(self, new):
+        index = len(self.events) - 1
+        while index >= 0 and self.events[index][0] == self.segment:
+            if self.exact_reads and self.event_done[index] + TAKE_LAG + EDGE < self.now:
+                break
+            if index in self.tid_either:
+                self.hazard('FEED written twice while events are in flight')
+                break
+            self.tid_either[index] = (self.feed, new)
+            index -= 1
+        self.feed_written = (self.now, self.feed)
+        self.entered_after(index + 1, new)
+
+    # An event enters the event FIFO only once all but EV_FIFO of the events
+    # ahead of it have left, each in a cycle with i_ev_tready high, so the
+    # later events of a long backlog surely take the new FEED. Two entries are
+    # allowed for an output stage.
+    def entered_after(self, start, new):
+        if start >= len(self.events):
+            return
+        stop = self.now + WRITE_SLACK
+        if self.ready is None:
+            left = stop - self.events[start][4]
+        else:
+            left = sum(1 for cycle in range(self.events[start][4], stop + 1) if self.ready(cycle))
+        for index in range(start + left + EV_FIFO + 2, len(self.events)):
+            segment, tdata, tuser, _, cycle = self.events[index]
+            self.events[index] = (segment, tdata, tuser, new, cycle)
+            del self.tid_either[index]
+
     # DECODER
 
     def start_sequence(self):
@@ -1002,7 +1044,12 @@ class FeedHandler:
                 self.bump('UNKNOWN')
             else:
                 tdata, tuser, tid = event_beat(decoded, self.event_seq, self.feed)
+                # The design's write may land after the model's take of a packet
+                # that arrives just after it
+                if self.feed_written is not None and self.now - self.feed_written[0] <= WRITE_SLACK:
+                    self.tid_either[len(self.events)] = (self.feed_written[1], self.feed)
                 self.events.append((self.segment, tdata, tuser, tid, self.now))
+                self.event_done.append(self.decode_free)
                 self.event_seq = (self.event_seq + 1) & MASK64
                 self.bump('EVENTS')
         self.last_activity = max(self.last_activity, self.now)

@@ -115,6 +115,7 @@ class Case:
         slow = knobs.get('ev_ready', 100) < 100 or knobs.get('ev_stall', 0) > 0 or knobs.get('ev_every', 0) > 0
         self.model = FeedHandler(self.server, margin=margin + (8000 if slow else 0))
         self.model.exact_reads = not slow
+        self.model.ready = self.ready_rule()
         self.stim = []
         self.free = {'A': 0, 'B': 0, 'R': 0}
         self.feed = Feed(self.rng)
@@ -126,6 +127,19 @@ class Case:
         self.pairs = []
         self.either = {}  # read key to the two values a meeting allows
         self.ran = False
+
+    # The testbench consumer's i_ev_tready: low in the last ev_stall cycles of
+    # every 1,000, otherwise one cycle in ev_every, or random at ev_ready
+    def ready_rule(self):
+        stall = self.knobs.get('ev_stall', 0)
+        every = self.knobs.get('ev_every', 0)
+        some = self.knobs.get('ev_ready', 100) > 0
+
+        def ready(cycle):
+            if cycle % 1000 >= 1000 - stall:
+                return False
+            return cycle % every == 0 if every else some
+        return ready
 
     def write(self, cycle, addr, data, strobe=0xF):
         record = 'W %d %03x %08x' % (cycle, addr, data)
@@ -326,14 +340,19 @@ class Case:
             if self.loose and not segment:
                 exp += self.stream_events()
             else:
-                exp += ['V %032x %025x %x' % (tdata, tuser, tid)
-                        for seg, tdata, tuser, tid, _ in model.events if seg == segment]
+                exp += ['V %032x %025x %s' % (tdata, tuser, self.tid_field(index, tid))
+                        for index, (seg, tdata, tuser, tid, _) in enumerate(model.events) if seg == segment]
             if not self.loose:
                 exp += ['Q %d %d' % (seq, count) for seg, seq, count, _ in model.requests if seg == segment]
         for addr in self.readback():
             exp.append('R %03x %08x' % (addr, model.read(addr)))
         with open(os.path.join(CASE_DIR, self.name + '.exp'), 'w') as out:
             out.write('\n'.join(exp) + '\n')
+
+    # An event in flight at a FEED change may carry the old or the new value
+    def tid_field(self, index, tid):
+        either = self.model.tid_either.get(index)
+        return '%x' % tid if either is None else '%x|%x' % either
 
     # A loose case may deliver any message that the model lost, so it expects
     # every book message of the feed in order, the event sequence aside

@@ -4,7 +4,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import fh_wire as w
-from fh_model import (ARB_WAIT, CTRL, EVENT_BASE_HI, EVENT_BASE_LO, EVENT_SEQ_LO, FRAME, HIGH_WATER, IRQ_STATUS,
+from fh_model import (ARB_WAIT, CTRL, EVENT_BASE_HI, EVENT_BASE_LO, EVENT_SEQ_LO, FEED, FRAME, HIGH_WATER, IRQ_STATUS,
                       LOST_COUNT, LOST_FIRST_LO, MALFORMED, NEXT_SEQ_HI, NEXT_SEQ_LO, OVERFLOW, OVERSIZE, REQ_MAX,
                       REQ_RETRIES, REQ_TIMEOUT, RUNT, SESSION, SESSION_HI, SESSION_LO, STATUS, FeedHandler,
                       ReplayServer, check_packet, decode)
@@ -309,6 +309,35 @@ stream(model, 'B', 1000, [pkt(1, 2), pkt(5, 2)])
 back_to_back(model, 'A', 1200, [(w.heartbeat(SID, 5), 0), (w.heartbeat(SID, 5), 0), (pkt(5, 2), 0)])
 model.run()
 check('take behind two duplicates is a hazard', [h for _, h in model.hazards], ['take on B behind a duplicate on A'])
+
+# An event carries the FEED of the cycle it entered the event FIFO
+model = block()
+last = model.packet('A', 1000, pkt(1, 8))
+model.write(last - 3, FEED, 2)
+model.packet('A', 3000, pkt(9, 1))
+model.write(5000, FEED, 3)
+model.packet('A', 7000, pkt(10, 1))
+model.run()
+check('FEED written while events are in flight', (model.tid_either, model.hazards),
+      (dict((index, (0, 2)) for index in range(8)), []))
+check('FEED after the write and after a settled write', [tid for _, _, _, tid, _ in model.events[8:]], [2, 3])
+
+model = block()
+last = model.packet('A', 1000, pkt(1, 1))
+model.write(last - 3, FEED, 2)
+model.run()
+check('FEED written as a packet arrives', model.tid_either, {0: (0, 2)})
+
+# With no cycle of i_ev_tready, only EV_FIFO + 2 events of a backlog can have
+# entered the FIFO before the write
+model = block()
+model.exact_reads = False
+model.ready = lambda cycle: False
+last = model.packet('A', 1000, pkt(1, 40))
+model.write(last + 10, FEED, 2)
+model.run()
+check('FEED written during a backlog', (sorted(model.tid_either), [tid for _, _, _, tid, _ in model.events[18:]]),
+      (list(range(18)), [2] * 22))
 
 # A read of NEXT_SEQ_LO holds the high word for the next read of NEXT_SEQ_HI
 model = block()

@@ -23,6 +23,7 @@ module qlb_fh_tb_check (
   int          request_after;
   logic [63:0] last_seq;
   bit          have_seq;
+  bit          feed_moved;  // an event met by a FEED change carried the new value
 
   initial begin
     events_seen    = 0;
@@ -33,6 +34,7 @@ module qlb_fh_tb_check (
     request_before = 0;
     request_after  = 0;
     have_seq       = 1'b0;
+    feed_moved     = 1'b0;
     wait (loaded);
     loose_next = loose_from;
   end
@@ -41,11 +43,37 @@ module qlb_fh_tb_check (
     return $sformatf("V %032h %025h %0h", tdata, tuser, tid);
   endfunction
 
+  function automatic string show_expected(event_t expected);
+    if (!expected.either) return show_event(expected.tdata, expected.tuser, expected.tid);
+    return $sformatf(
+        "V %032h %025h %0h|%0h", expected.tdata, expected.tuser, expected.tid, expected.new_tid
+    );
+  endfunction
+
   function automatic bit same_event(event_t expected, bit with_seq);
     logic [99:0] mask;
     mask = with_seq ? '1 : {36'hf_ffff_ffff, 64'h0};
     return expected.tdata == i_ev_tdata && (expected.tuser & mask) == (i_ev_tuser & mask)
-        && expected.tid == i_ev_tid;
+        && (expected.tid == i_ev_tid || expected.either && expected.new_tid == i_ev_tid);
+  endfunction
+
+  // The events that meet a FEED change take the new value from one event on,
+  // because the register changes in one cycle and events enter the FIFO in order
+  function automatic void check_feed(event_t expected, int index);
+    if (!expected.either) begin
+      feed_moved = 1'b0;
+    end else if (i_ev_tid == expected.new_tid) begin
+      feed_moved = 1'b1;
+    end else if (feed_moved) begin
+      fail($sformatf(
+           "event %0d carries the old FEED after an event with the new one, expected line %0d\n  seen     %s",
+           index,
+           expected.line,
+           show_event(
+               i_ev_tdata, i_ev_tuser, i_ev_tid
+           )
+           ));
+    end
   endfunction
 
   // EVENTS
@@ -56,13 +84,15 @@ module qlb_fh_tb_check (
            index,
            where,
            expected.line,
-           show_event(
-               expected.tdata, expected.tuser, expected.tid
+           show_expected(
+               expected
            ),
            show_event(
                i_ev_tdata, i_ev_tuser, i_ev_tid
            )
            ));
+    end else begin
+      check_feed(expected, index);
     end
   endfunction
 

@@ -111,6 +111,8 @@ package qlb_fh_tb_pkg;
     logic [127:0] tdata;
     logic [99:0]  tuser;
     logic [1:0]   tid;
+    bit           either;   // a FEED change meets the event, so tid or new_tid
+    logic [1:0]   new_tid;
     int           line;
   } event_t;
 
@@ -407,13 +409,14 @@ package qlb_fh_tb_pkg;
 
   // EXPECTED FILE
   function automatic void exp_record(string file, int line, string text);
-    string            words   [$];
+    string            words    [$];
     logic     [ 63:0] number;
     logic     [127:0] wide;
     event_t           beat;
     request_t         request;
     read_t            read;
     bit               ok;
+    int               split_at;
 
     split(text, words);
     ok = 1'b1;
@@ -423,8 +426,20 @@ package qlb_fh_tb_pkg;
         beat.tdata = wide;
         ok = ok && hex(words[2], 100, wide);
         beat.tuser = wide[99:0];
-        ok = ok && hex(words[3], 2, wide);
-        beat.tid = wide[1:0];
+        split_at = -1;
+        if (ok) begin
+          for (int i = 0; i < words[3].len(); i++) if (words[3][i] == "|") split_at = i;
+        end
+        beat.either  = split_at > 0;
+        beat.new_tid = '0;
+        if (beat.either) begin
+          ok = ok && hex(words[3].substr(split_at + 1, words[3].len() - 1), 2, wide);
+          beat.new_tid = wide[1:0];
+          ok = ok && hex(words[3].substr(0, split_at - 1), 2, wide);
+        end else begin
+          ok = ok && hex(words[3], 2, wide);
+        end
+        beat.tid  = wide[1:0];
         beat.line = line;
         if (ok && after) events_after.push_back(beat);
         else if (ok) events_before.push_back(beat);
