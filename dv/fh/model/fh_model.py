@@ -74,6 +74,7 @@ EDGE = 40
 READ_LATENCY = 8  # cycles from a take to its first event
 READER_QUEUE = 4
 EV_FIFO = 16
+DECODE_WINDOW = 320  # bytes the decoder may hold unwalked: 8 chunks of 32, and one more with a margin
 READ_WORDS = 4  # words the reader takes a cycle
 TAKE_LAG = 64  # cycles the design's last take may trail the model's
 WRITE_SLACK = 10  # cycles a host write may land after the model applies it
@@ -323,6 +324,9 @@ class FeedHandler:
         self.r_cancelled = set()
         self.r_unasked = []
         self.segment = 0
+        self.holds = []  # (segment, first cycle, last cycle) in which the design's reader queue is full
+        self.new_holds = []
+        self.stimulus = None
         self.req_index = 0
         self.now = 0
         self.last_activity = 0
@@ -353,6 +357,11 @@ class FeedHandler:
         self.take_free = 0
         self.finishes = deque(maxlen=READER_QUEUE)
         self.last_take = 0
+        self.take_log = []  # (model's take cycle, stream bytes at its end, design's take estimate, queue full)
+        self.stream_start = 0
+        self.stream_bytes = 0
+        self.stream_ends = []  # stream bytes at the end of each message taken, and book messages up to it
+        self.stream_books = []
         self.based = False
         self.next_seq = 0
         self.had_base = False
@@ -449,7 +458,34 @@ class FeedHandler:
 
     # RUN
 
+    # A resync may find the design's reader queue full and heads that can be
+    # taken still waiting, which the model has taken. The model then runs again
+    # from the same stimulus with its takes held back from the first such head
+    # to the resync.
     def run(self):
+        if self.stimulus is None:
+            self.stimulus = (list(self.queue), {name: list(items) for name, items in self.arrivals.items()},
+                             list(self.r_unasked), self.order)
+        elif self.new_holds:
+            self.hazard('reader queue full in a later run')
+        self.run_steps()
+        for _ in range(8):
+            if not self.new_holds:
+                break
+            fresh = FeedHandler(self.server, self.margin)
+            fresh.exact_reads, fresh.ready = self.exact_reads, self.ready
+            queue, arrivals, unasked, order = self.stimulus
+            fresh.queue, fresh.r_unasked, fresh.order = list(queue), list(unasked), order
+            fresh.arrivals = {name: list(items) for name, items in arrivals.items()}
+            fresh.holds = self.holds + self.new_holds
+            fresh.stimulus = self.stimulus
+            fresh.run_steps()
+            self.__dict__ = fresh.__dict__
+        if self.new_holds:
+            self.hazard('reader queue full at every run')
+        return self
+
+    def run_steps(self):
         if self.r_unasked:
             self.replay_plan(self.r_unasked)
             self.r_unasked = []
@@ -556,6 +592,7 @@ class FeedHandler:
     def resync(self, new_session):
         if self.enable:
             self.edge_check('resync')
+        self.check_queue()
         for line in self.lines.values():
             line.flush(self.now)
             line.discard = True
@@ -719,6 +756,8 @@ class FeedHandler:
             if name not in popped and head is not None and head.seq <= self.next_seq < head.end:
                 # While the reader queue is full the design pops duplicates and
                 # waits, so a line of higher priority can catch up and win
+                if self.held_back():
+                    return bool(popped)
                 for higher in LINES[:LINES.index(name)]:
                     other = next((desc for desc in lines[higher].descs if desc.end > self.next_seq), None)
                     if higher in popped and other is not None and other.seq <= self.next_seq:
@@ -751,9 +790,67 @@ class FeedHandler:
         self.decode_free = max(self.now + READ_LATENCY, self.decode_free) + walk
         self.finishes.append(self.decode_free)
         line.pop(self.now, self.decode_free)
+        self.log_take(head, self.next_seq - head.seq)
         self.deliver(head, self.next_seq - head.seq)
         self.next_seq = head.end
         self.moved()
+
+    # READER QUEUE
+    # The stream is every message taken since reset, from its first delivered
+    # one. A packet leaves the reader queue once the reader has read it, and by
+    # then every message ending DECODE_WINDOW bytes before its end has been
+    # walked, and all but EV_FIFO + 2 of their events have left in cycles with
+    # i_ev_tready high.
+
+    def log_take(self, head, first):
+        if not self.take_log:
+            self.stream_start = self.now
+        for body in messages_of(head.payload)[first:]:
+            self.stream_bytes += 2 + len(body)
+            self.stream_ends.append(self.stream_bytes)
+            books = self.stream_books[-1] if self.stream_books else 0
+            self.stream_books.append(books + (decode(body)[0] == 'event'))
+        self.take_log.append((self.now, self.stream_bytes, self.last_take, self.last_take > self.take_free))
+
+    def held_back(self):
+        return any(segment == self.segment and first <= self.now <= last for segment, first, last in self.holds)
+
+    def ready_cycles(self, first, last):
+        if self.ready is None:
+            return max(0, last - first + 1)
+        return sum(1 for cycle in range(first, last + 1) if self.ready(cycle))
+
+    def surely_unread(self, end, left):
+        index = bisect.bisect_right(self.stream_ends, end - DECODE_WINDOW)
+        walked = self.stream_books[index - 1] if index else 0
+        return walked - EV_FIFO - 2 > left
+
+    # At a resync every take must be one the design has surely made, or one it
+    # surely holds back behind a full queue, which then holds back every take
+    # after it. With a fast consumer a take that found room in the model's
+    # queue is made at once, and one that waited is made once the decoder has
+    # walked the packet 4 before, within TAKE_LAG. With a slow consumer, whose
+    # queue the model does not time, a take is surely made only after the
+    # margin of the slow timers.
+    def check_queue(self):
+        if not self.take_log:
+            return
+        left = self.ready_cycles(self.stream_start, self.now + WRITE_SLACK)
+        for index in range(len(self.take_log) - 1, -1, -1):
+            taken, _, latest, queued = self.take_log[index]
+            if self.exact_reads and (not queued or self.now >= latest + TAKE_LAG):
+                break
+            if not self.exact_reads and self.now >= taken + self.margin:
+                break
+        else:
+            index = -1
+        for index in range(max(index + 1, READER_QUEUE), len(self.take_log)):
+            taken = self.take_log[index][0]
+            if self.surely_unread(self.take_log[index - READER_QUEUE][1], left):
+                self.new_holds.append((self.segment, taken, self.now))
+            else:
+                self.hazard('resync behind a full reader queue')
+            return
 
     def check_skew(self, name):
         # A copy arriving a few cycles later on a line of higher priority could

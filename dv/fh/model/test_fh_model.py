@@ -339,6 +339,33 @@ model.run()
 check('FEED written during a backlog', (sorted(model.tid_either), [tid for _, _, _, tid, _ in model.events[18:]]),
       (list(range(18)), [2] * 22))
 
+# A resync drops the heads that wait behind a full reader queue. With no cycle
+# of i_ev_tready, the first packet of 40 adds is surely not read, so the fifth
+# and sixth packets wait and [161, 165) is lost at the next baseline.
+
+
+def queue_full(slow, ready):
+    model = block()
+    model.exact_reads = not slow
+    model.ready = ready
+    model.margin += 8000 if slow else 0  # as the generator gives a slow consumer
+    stream(model, 'A', 1000, [pkt(1 + 40 * i, 40) for i in range(4)] + [pkt(161, 2), pkt(163, 2)])
+    model.write(2400, CTRL, 7)
+    model.packet('A', 2600, w.heartbeat(SID, 0))
+    model.packet('A', 2800, pkt(165, 1))
+    return model.run()
+
+
+model = queue_full(True, lambda cycle: False)
+check('resync behind a full reader queue', (len(model.events), model.counts['GAPS_LOST'], model.counts['MSGS_LOST'],
+                                            model.read(LOST_FIRST_LO), model.hazards), (161, 1, 4, 161, []))
+check('resync behind a full reader queue, skip', event_seqs(model)[159:], [160, 162])
+model = queue_full(False, None)
+check('resync with room in the reader queue', (len(model.events), model.counts['GAPS_LOST'], model.hazards),
+      (165, 0, []))
+check('resync behind a reader queue of unknown state', sorted(set(h for _, h in queue_full(True, None).hazards)),
+      ['resync behind a full reader queue'])
+
 # A read of NEXT_SEQ_LO holds the high word for the next read of NEXT_SEQ_HI
 model = block()
 stream(model, 'A', 1000, [w.packet(SID, (1 << 32) - 3, [w.clear(1)] * 2)])
