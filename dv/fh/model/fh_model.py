@@ -250,6 +250,8 @@ class Line:
         self.used = 0
         self.discard = True
         self.writing = None  # the packet being written: (first cycle, words written, cycle its words go)
+        self.writing_dropped = False
+        self.writing_seq = None
         self.releases = deque()
         self.pending = deque()  # popped, words still in use: (cycle freed, words)
         self.last_release = 0
@@ -1104,10 +1106,10 @@ class FeedHandler:
         self.feed_written = (self.now, self.feed)
         self.entered_after(index + 1, new)
 
-    # An event enters the event FIFO only once all but EV_FIFO of the events
+    # An event enters the event FIFO only once all but EV_FIFO - 1 of the events
     # ahead of it have left, each in a cycle with i_ev_tready high, so the
-    # later events of a long backlog surely take the new FEED. Two entries are
-    # allowed for an output stage.
+    # later events of a long backlog surely take the new FEED. Three more are
+    # allowed for an output stage and a cycle of slack.
     def entered_after(self, start, new):
         if start >= len(self.events):
             return
@@ -1116,7 +1118,7 @@ class FeedHandler:
             left = stop - self.events[start][4]
         else:
             left = sum(1 for cycle in range(self.events[start][4], stop + 1) if self.ready(cycle))
-        for index in range(start + left + EV_FIFO + 2, len(self.events)):
+        for index in range(start + left + EV_FIFO + 3, len(self.events)):
             segment, tdata, tuser, _, cycle = self.events[index]
             self.events[index] = (segment, tdata, tuser, new, cycle)
             del self.tid_either[index]

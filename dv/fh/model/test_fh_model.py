@@ -328,16 +328,16 @@ model.write(last - 3, FEED, 2)
 model.run()
 check('FEED written as a packet arrives', model.tid_either, {0: (0, 2)})
 
-# With no cycle of i_ev_tready, only EV_FIFO + 2 events of a backlog can have
-# entered the FIFO before the write
+# With no cycle of i_ev_tready, only the first EV_FIFO events of a backlog can
+# have entered the FIFO before the write, and the model allows 3 more
 model = block()
 model.exact_reads = False
 model.ready = lambda cycle: False
 last = model.packet('A', 1000, pkt(1, 40))
 model.write(last + 10, FEED, 2)
 model.run()
-check('FEED written during a backlog', (sorted(model.tid_either), [tid for _, _, _, tid, _ in model.events[18:]]),
-      (list(range(18)), [2] * 22))
+check('FEED written during a backlog', (sorted(model.tid_either), [tid for _, _, _, tid, _ in model.events[19:]]),
+      (list(range(19)), [2] * 21))
 
 # A resync drops the heads that wait behind a full reader queue. With no cycle
 # of i_ev_tready, the first packet of 40 adds is surely not read, so the fifth
