@@ -6,6 +6,7 @@ FH_BIN        := $(FH_BUILD)/obj/Vqlb_fh_tb
 FH_CASES      ?= $(FH_ROOT)/dv/tests/cases/fh
 FH_KNOWN      ?= $(FH_ROOT)/dv/fh/tb/known_issues.txt
 FH_GEN        := $(FH_ROOT)/dv/fh/model/gen_fh_cases.py
+FH_SELFTEST   := $(FH_ROOT)/dv/fh/model/test_fh_model.py
 FH_SEED       ?= 1
 FH_GEN_SEED   ?= 1
 FH_JOBS       ?= 4
@@ -39,6 +40,8 @@ $(FH_BIN): $(FH_TB_SOURCES) $(FH_RTL)
 # A missing generator fails here, so no run passes on stale or absent cases
 fh-cases:
 	@test -f $(FH_GEN) || { echo "fh-cases: $(FH_GEN) not found"; exit 1; }
+	@test -f $(FH_SELFTEST) || { echo "fh-cases: $(FH_SELFTEST) not found"; exit 1; }
+	$(FH_PYTHON) $(FH_SELFTEST)
 	$(FH_PYTHON) $(FH_GEN) --seed $(FH_GEN_SEED)
 
 fh-test: $(FH_BIN) fh-cases
