@@ -837,22 +837,25 @@ class FeedHandler:
     def check_queue(self):
         if not self.take_log:
             return
-        left = self.ready_cycles(self.stream_start, self.now + WRITE_SLACK)
+        made = -1
         for index in range(len(self.take_log) - 1, -1, -1):
             taken, _, latest, queued = self.take_log[index]
             if self.exact_reads and (not queued or self.now >= latest + TAKE_LAG):
+                made = index
                 break
             if not self.exact_reads and self.now >= taken + self.margin:
+                made = index
                 break
-        else:
-            index = -1
-        for index in range(max(index + 1, READER_QUEUE), len(self.take_log)):
-            taken = self.take_log[index][0]
-            if self.surely_unread(self.take_log[index - READER_QUEUE][1], left):
-                self.new_holds.append((self.segment, taken, self.now))
-            else:
-                self.hazard('resync behind a full reader queue')
+
+        # The first take after those, unless it had no 4 before it
+        first = max(made + 1, READER_QUEUE)
+        if first >= len(self.take_log):
             return
+        left = self.ready_cycles(self.stream_start, self.now + WRITE_SLACK)
+        if self.surely_unread(self.take_log[first - READER_QUEUE][1], left):
+            self.new_holds.append((self.segment, self.take_log[first][0], self.now))
+        else:
+            self.hazard('resync behind a full reader queue')
 
     def check_skew(self, name):
         # A copy arriving a few cycles later on a line of higher priority could
