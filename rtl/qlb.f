@@ -8,6 +8,7 @@ units/qlb_ot_output.sv
 units/qlb_ot_slides.sv
 units/qlb_ot_addq.sv
 units/qlb_ot_walk.sv
+units/qlb_ot_rows.sv
 units/qlb_order_table.sv
 units/qlb_ladder_pkg.sv
 units/qlb_ladder_side.sv

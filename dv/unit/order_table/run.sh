@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../../.."
 OUT=${1:-build/order_table}
 RTL="rtl/pkg/qlb_pkg.sv rtl/common/qlb_ram_1r1w.sv rtl/units/qlb_ot_pkg.sv rtl/units/qlb_ot_cam.sv
   rtl/units/qlb_ot_output.sv rtl/units/qlb_ot_slides.sv rtl/units/qlb_ot_addq.sv rtl/units/qlb_ot_walk.sv
-  rtl/units/qlb_order_table.sv"
+  rtl/units/qlb_ot_rows.sv rtl/units/qlb_order_table.sv"
 TB=dv/unit/order_table/tb_order_table.sv
 
 # The model's associative arrays are library code that runs slowly without
