@@ -81,6 +81,19 @@ add of the book ends its build at once, and the adds still queued are dropped
 at the head by their epoch. Waiting slides are held one per book in acceptance
 order, and an epoch advance of the book drops its waiting slide.
 
+The unit is two modules under ``qlb_order_table``, which only connects them.
+They are laid out as separate tops at the reduced size.
+
+=============  ===============================================================
+Module         Content
+=============  ===============================================================
+qlb_ot_rows    reset sweep, issue, compare, resolve and write stages, the two
+               RAM halves, epochs, overflow CAM (``qlb_ot_cam``) and output
+               stage (``qlb_ot_output``)
+qlb_ot_walk    slide walk, waiting slides (``qlb_ot_slides``) and rebuild add
+               queue (``qlb_ot_addq``)
+=============  ===============================================================
+
 Ladder and best tracker
 -----------------------
 
