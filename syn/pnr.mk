@@ -5,6 +5,9 @@
 # The feed handler is past 40,000 cells at the reduced size too (64,285 from
 # make pnr-synth-qlb_fh_top), so it is laid out unit by unit in the same way.
 # Its R line is the line unit with the ready output, from the same RTL.
+# The order table is past 40,000 cells as well (43,584 from
+# make pnr-synth-qlb_order_table), so its row pipeline and its slide walk are
+# laid out as two tops.
 PNR_QLB_UNITS := qlb_ladder qlb_delta qlb_best qlb_sched qlb_ingress qlb_cfg qlb_mid_log qlb_ot_rows qlb_ot_walk
 PNR_FH_UNITS  := qlb_fh_decode qlb_fh_cfg qlb_fh_line qlb_fh_line_r qlb_fh_arb qlb_fh_recover qlb_fh_reader
 PNR_UNITS  ?= $(PNR_QLB_UNITS) $(PNR_FH_UNITS)
