@@ -788,15 +788,15 @@ above 20 during both runs.
 ===================  ================  ====  ======  =======  =================  ================  =========================  ========
 Mutant               File              Line  Drawn   Logic    Test               Result            Seen as                    Time (s)
 ===================  ================  ====  ======  =======  =================  ================  =========================  ========
-ot_stale_all         qlb_order_table   619   2       data     order_table/small  killed            mismatch                   61
+ot_stale_all         qlb_ot_rows       591   2       data     order_table/small  killed            mismatch                   61
 pick_prefix_or       qlb_sched_pick    88    4       control  sched_pick/full    killed            mismatch                   14
 search_leaf_write    qlb_best_search   84    6       data     best/small         killed            mismatch                   104
 search_reverse_top   qlb_best_search   34    9       data     best/small         killed            assertion a_leaf_occupied  80
 sched_prm_bank       qlb_sched         320   14      control  sched/small        killed            mismatch                   56
-ot_add_id            qlb_order_table   446   16      data     order_table/small  killed            mismatch                   58
+ot_add_id            qlb_ot_rows       442   16      data     order_table/small  killed            mismatch                   58
 slide_older_row      qlb_ladder_slide  209   22      control  ladder_slide/full  killed            assertion a_oldest_unique  103
 slide_started_reset  qlb_ladder_slide  198   23      control  ladder/small       survived, waived                             86
-ot_modify_qty        qlb_order_table   399   24      control  order_table/small  killed            mismatch                   61
+ot_modify_qty        qlb_ot_rows       395   24      control  order_table/small  killed            mismatch                   61
 msb_any_and          qlb_best_msb      28    28      data     best/small         killed            mismatch                   99
 side_c3_price        qlb_ladder_side   328   30      data     ladder/small       killed            mismatch                   78
 best_first_stage     qlb_best          188   31      control  best/small         killed            mismatch                   92
@@ -811,7 +811,7 @@ best_event_default   qlb_best          342   58      data     best/small        
 side_addr2_price     qlb_ladder_side   112   60      data     ladder/small       killed            mismatch                   77
 strike_block_early   qlb_sched_strike  181   61      control  sched/small        killed            mismatch                   68
 best_fold_feed       qlb_best          450   69      data     best/small         killed            mismatch                   88
-ot_execute_label     qlb_order_table   415   71      control  order_table/small  killed            mismatch                   54
+ot_execute_label     qlb_ot_rows       411   71      control  order_table/small  killed            mismatch                   54
 mid_seg_high         qlb_mid_log       183   75      data     mid_log/small      killed            mismatch                   33
 cfg_scmd_done_addr   qlb_cfg           74    81      data     ingress_cfg/small  killed            mismatch                   60
 strike_alive         qlb_sched_strike  78    82      control  sched/small        killed            mismatch                   57
@@ -824,6 +824,11 @@ cfg_irq_clear        qlb_cfg           558   placed  control  ingress_cfg/small 
 ``Seen as`` is the first failure in the test log. A mismatch is a failed check
 of the testbench against its model or an expected register value, and no output
 means that the stimulus never gave a result.
+
+The four order table mutants moved to ``qlb_ot_rows`` when the unit was split
+for layout, with their old and new text unchanged. ``make mutants-top
+MUT_ONLY=ot_stale_all,ot_add_id,ot_modify_qty,ot_execute_label MUT_JOBS=2``
+killed all four again, each by a mismatch, in 115 s of wall time.
 
 Weaknesses
 ~~~~~~~~~~
