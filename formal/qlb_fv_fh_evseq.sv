@@ -31,7 +31,7 @@ module qlb_fv_fh_evseq
   localparam int POS_W = 8;  // packets counted modulo 256
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int GHOST_PTR_W = $clog2(GHOST_DEPTH);
-  localparam int GAP_W = 8;
+  localparam int GAP_W = COUNT_W + 8;  // sequences skipped between two events
 
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [GAP_W-1:0] gap_t;
@@ -44,9 +44,10 @@ module qlb_fv_fh_evseq
   // The sequence follows EVENT_BASE until the first chunk arrives. The unit's
   // sequence register holds its reset value in the first cycle after reset,
   // which no host read can sample, so the check starts a cycle later.
-  logic started_r;
-  logic live_r;
-  seq_t next_r;  // sequence the next event will carry
+  logic   started_r;
+  logic   live_r;
+  seq_t   next_r;  // sequence the next event will carry
+  count_t skip_due_count;  // count of the oldest skip not taken
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -62,26 +63,29 @@ module qlb_fv_fh_evseq
     if (!started_r) begin
       next_r <= i_event_base;
     end else begin
-      next_r <= next_r + seq_t'(i_event_made) + seq_t'(i_skip_done);
+      next_r <= next_r + seq_t'(i_event_made) + (i_skip_done ? seq_t'(skip_due_count) : '0);
     end
   end
 
   // ENTRY ORDER
-  // Each skip is queued with the number of packets that arrived before it.
-  // It must be taken exactly when the walk has started those packets and is
-  // outside a packet, and no packet may start while it is due.
-  pos_t                   arrived_r;  // packets arrived
-  pos_t                   walked_r;  // packet walks started
-  pos_t [QUEUE_DEPTH-1:0] skip_pos_r;
-  logic [  QUEUE_PTR_W:0] skip_wr_r;
-  logic [  QUEUE_PTR_W:0] skip_rd_r;
-  logic                   skip_pending;
-  pos_t                   skip_due_pos;
-  logic                   skip_due;
+  // Each skip is queued with the number of packets that arrived before it
+  // and with its count. It must be taken exactly when the walk has started
+  // those packets and is outside a packet, and no packet may start while it
+  // is due.
+  pos_t                     arrived_r;  // packets arrived
+  pos_t                     walked_r;  // packet walks started
+  pos_t   [QUEUE_DEPTH-1:0] skip_pos_r;
+  count_t [QUEUE_DEPTH-1:0] skip_count_r;
+  logic   [  QUEUE_PTR_W:0] skip_wr_r;
+  logic   [  QUEUE_PTR_W:0] skip_rd_r;
+  logic                     skip_pending;
+  pos_t                     skip_due_pos;
+  logic                     skip_due;
 
-  assign skip_pending = (skip_wr_r != skip_rd_r);
-  assign skip_due_pos = skip_pos_r[skip_rd_r[QUEUE_PTR_W-1:0]];
-  assign skip_due     = skip_pending && (skip_due_pos == walked_r);
+  assign skip_pending   = (skip_wr_r != skip_rd_r);
+  assign skip_due_pos   = skip_pos_r[skip_rd_r[QUEUE_PTR_W-1:0]];
+  assign skip_due       = skip_pending && (skip_due_pos == walked_r);
+  assign skip_due_count = skip_count_r[skip_rd_r[QUEUE_PTR_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -107,18 +111,19 @@ module qlb_fv_fh_evseq
 
   always_ff @(posedge i_clk) begin
     if (i_chunk_valid && i_chunk.skip) begin
-      skip_pos_r[skip_wr_r[QUEUE_PTR_W-1:0]] <= arrived_r;
+      skip_pos_r[skip_wr_r[QUEUE_PTR_W-1:0]]   <= arrived_r;
+      skip_count_r[skip_wr_r[QUEUE_PTR_W-1:0]] <= i_chunk.count;
     end
   end
 
   // GHOST EVENT FIFO
-  // Every event made is queued with the skips taken since the event before
-  // it, and leaves the port in order with the next sequence number plus
-  // those skips.
+  // Every event made is queued with the sum of the skip counts taken since
+  // the event before it, and leaves the port in order with the next sequence
+  // number plus that sum.
   gap_t [GHOST_DEPTH-1:0] gap_r;
   logic [  GHOST_PTR_W:0] ghost_wr_r;
   logic [  GHOST_PTR_W:0] ghost_rd_r;
-  gap_t                   skips_r;  // skips since the last event made
+  gap_t                   skips_r;  // sequences skipped since the last event made
   logic                   out_seen_r;
   seq_t                   out_seq_r;
   seq_t                   base_r;
@@ -143,7 +148,7 @@ module qlb_fv_fh_evseq
         ghost_wr_r <= ghost_wr_r + 1'b1;
         skips_r    <= '0;
       end else if (i_skip_done) begin
-        skips_r <= skips_r + 1'b1;
+        skips_r <= skips_r + gap_t'(skip_due_count);
       end
       if (i_ev_tvalid && i_ev_tready) begin
         ghost_rd_r <= ghost_rd_r + 1'b1;
@@ -175,7 +180,7 @@ module qlb_fv_fh_evseq
   assign output_ok = !i_ev_tvalid || (!ghost_empty && (ev_seq == out_expect));
   assign skip_ok = !i_skip_done || (skip_due && !i_in_packet);
   assign walk_ok = !i_walk_start || ((arrived_r != walked_r) && !skip_due);
-  assign count_ok = (ghost_count <= (GHOST_PTR_W + 1)'(GHOST_DEPTH)) && (skips_r != '1)
+  assign count_ok = (ghost_count <= (GHOST_PTR_W + 1)'(GHOST_DEPTH)) && !skips_r[GAP_W-1]
       && ((skip_wr_r - skip_rd_r) <= (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))
       && (!i_event_made || i_in_packet || i_walk_start);
 
@@ -196,21 +201,28 @@ module qlb_fv_fh_evseq
   logic skip_between_r;
   logic two_skips_r;
   logic first_skip_r;
+  logic full_skip_r;
 
   assign out_step = i_ev_tvalid && i_ev_tready && out_seen_r;
 
-  // A skip taken between two events made, and two skips back to back
+  // A skip taken between two events made, two skips back to back, and one
+  // skip entry that carries the most skips a count can hold
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       skip_between_r <= 1'b0;
       two_skips_r    <= 1'b0;
       first_skip_r   <= 1'b0;
+      full_skip_r    <= 1'b0;
     end else begin
-      if (i_skip_done && (ghost_wr_r != '0) && (skips_r == '0)) begin
+      if (i_skip_done && (ghost_wr_r != '0) && (skips_r == '0) && (skip_due_count == count_t'(1)))
+      begin
         skip_between_r <= 1'b1;
       end
-      if (i_skip_done && (skips_r == gap_t'(1))) begin
+      if (i_skip_done && (skips_r == gap_t'(1)) && (skip_due_count == count_t'(1))) begin
         two_skips_r <= 1'b1;
+      end
+      if (i_skip_done && (ghost_wr_r != '0) && (skips_r == '0) && (skip_due_count == '1)) begin
+        full_skip_r <= 1'b1;
       end
       if (i_skip_done && (ghost_wr_r == '0)) begin
         first_skip_r <= 1'b1;
@@ -224,6 +236,9 @@ module qlb_fv_fh_evseq
   c_two_skips :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       out_step && two_skips_r && (front_gap == gap_t'(2)));
+  c_skip_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_step && full_skip_r && (front_gap == gap_t'(count_t'('1))));
   c_skip_first :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ev_tvalid && i_ev_tready && !out_seen_r && first_skip_r && (front_gap != '0));

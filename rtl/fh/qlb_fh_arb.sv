@@ -35,38 +35,34 @@ module qlb_fh_arb
     output lost_t o_lost_range
 );
 
-  localparam int SKIP_W = 4;  // skips waiting for the reader queue
-
-  typedef logic [SKIP_W-1:0] skip_count_t;
-
   // STATE
-  seq_t                        next_r;
-  seq_t                        next_nxt;
-  logic                        based_r;
-  logic                        based_nxt;
-  logic                        old_valid_r;  // a baseline was made since reset
-  logic                        floor_r;  // the old N is a floor for the next baseline
-  skip_count_t                 skip_pend_r;
-  skip_count_t                 skip_pend_nxt;
+  seq_t                   next_r;
+  seq_t                   next_nxt;
+  logic                   based_r;
+  logic                   based_nxt;
+  logic                   old_valid_r;  // a baseline was made since reset
+  logic                   floor_r;  // the old N is a floor for the next baseline
+  count_t                 skip_pend_r;  // skips waiting for the reader queue, saturating
+  count_t                 skip_pend_nxt;
 
   // COMPARE
-  logic                        cmp_valid_r;
-  logic        [NUM_LINES-1:0] end_le;
-  logic        [NUM_LINES-1:0] seq_gt;
-  logic        [NUM_LINES-1:0] is_dup;
-  logic        [NUM_LINES-1:0] is_take;
-  logic                        ahead_a;
-  logic                        ahead_b;
-  count_t      [NUM_LINES-1:0] first;
-  seq_t                        diff_a;
-  seq_t                        diff_b;
-  logic                        a_below_b;
-  logic                        a_lowest;
-  logic                        cand_a;
-  logic                        cand_b;
-  logic                        cand_ahead;
-  seq_t                        jump;
-  seq_t                        jump_count;
+  logic                   cmp_valid_r;
+  logic   [NUM_LINES-1:0] end_le;
+  logic   [NUM_LINES-1:0] seq_gt;
+  logic   [NUM_LINES-1:0] is_dup;
+  logic   [NUM_LINES-1:0] is_take;
+  logic                   ahead_a;
+  logic                   ahead_b;
+  count_t [NUM_LINES-1:0] first;
+  seq_t                   diff_a;
+  seq_t                   diff_b;
+  logic                   a_below_b;
+  logic                   a_lowest;
+  logic                   cand_a;
+  logic                   cand_b;
+  logic                   cand_ahead;
+  seq_t                   jump;
+  seq_t                   jump_count;
 
   for (genvar line = 0; line < NUM_LINES; line++) begin : g_compare
     assign end_le[line]  = (i_head[line].seq_end <= next_r);
@@ -214,7 +210,8 @@ module qlb_fh_arb
   always_comb begin
     o_take = '0;
     if (skip_push) begin
-      o_take.skip = 1'b1;
+      o_take.skip  = 1'b1;
+      o_take.count = skip_pend_r;
     end else begin
       o_take.line  = take_line;
       o_take.addr  = take_head.addr;
@@ -236,8 +233,15 @@ module qlb_fh_arb
 
   assign based_nxt = i_flush ? 1'b0 : (based_r || baseline);
 
-  assign skip_pend_nxt = skip_pend_r - SKIP_W'(skip_push) + SKIP_W'(loss) +
-      SKIP_W'(i_flush && based_r);
+  // WAITING SKIPS
+  // Every waiting skip leaves in one entry, so the count needs no subtract.
+  // It saturates only after 65,535 skips behind a full reader queue.
+  logic   skip_add;
+  count_t skip_kept;
+
+  assign skip_add      = loss || (i_flush && based_r);
+  assign skip_kept     = skip_push ? '0 : skip_pend_r;
+  assign skip_pend_nxt = (skip_add && (skip_kept != '1)) ? skip_kept + 1'b1 : skip_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -307,6 +311,21 @@ module qlb_fh_arb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  seq_t skip_made_r;  // skips made since reset
+  seq_t skip_sent_r;  // skips carried by the entries pushed
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_made_r <= '0;
+      skip_sent_r <= '0;
+    end else begin
+      skip_made_r <= skip_made_r + seq_t'(skip_add);
+      if (skip_push) begin
+        skip_sent_r <= skip_sent_r + seq_t'(o_take.count);
+      end
+    end
+  end
+
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_head_pop & ~i_head_valid) == '0)
   else $error("qlb_fh_arb: pop of a line with no head");
@@ -337,10 +356,10 @@ module qlb_fh_arb
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_push && skip_push))
   else $error("qlb_fh_arb: skip and take pushed together");
-  a_skip_room :
+  a_skip_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      skip_pend_r != SKIP_W'((1 << SKIP_W) - 1))
-  else $error("qlb_fh_arb: waiting skip count overflows");
+      seq_t'(skip_pend_r) == skip_made_r - skip_sent_r)
+  else $error("qlb_fh_arb: waiting skips differ from those made less those sent");
   a_loss_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost |-> o_lost_range.count != '0)
   else $error("qlb_fh_arb: loss of an empty range");

@@ -315,7 +315,8 @@ module qlb_fh_decode
   seq_t seq_r;
   seq_t seq_inc;
 
-  assign seq_inc = seq_r + 1'b1;
+  // A skip chunk carries the number of sequences it skips in its count
+  assign seq_inc = seq_r + (skip_chunk ? seq_t'(head.count) : seq_t'(1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

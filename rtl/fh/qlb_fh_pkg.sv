@@ -144,7 +144,8 @@ package qlb_fh_pkg;
   } head_t;
 
   // READER QUEUE ENTRY
-  // A skip carries no packet and makes the decoder skip one event sequence
+  // A skip carries no packet, and its count is the number of event sequences
+  // that the decoder skips
   typedef struct packed {
     logic     skip;
     line_e    line;
@@ -162,9 +163,9 @@ package qlb_fh_pkg;
     chunk_bytes_t             bytes;  // valid bytes, 1 to 32
     logic                     sop;
     logic                     eop;
-    logic                     skip;   // no data, skip one event sequence
+    logic                     skip;   // no data, skip count event sequences
     count_t                   first;  // with sop
-    count_t                   count;  // with sop
+    count_t                   count;  // with sop or skip
   } chunk_t;
 
   // LINE COUNTS

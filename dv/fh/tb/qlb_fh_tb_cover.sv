@@ -428,6 +428,7 @@ module qlb_fh_tb_cover
   `QLB_COVER(arb_dup_heartbeat, heartbeat_dup)
   `QLB_COVER(arb_r_before_baseline, !i_based && popped_dup[LINE_R])
   `QLB_COVER(arb_skip_queued, i_take_valid && i_take.skip)
+  `QLB_COVER(arb_skip_merged, i_take_valid && i_take.skip && (i_take.count > count_t'(1)))
   `QLB_COVER(arb_take_overlap, i_take_valid && !i_take.skip && (i_take.first != '0))
 
   // Gap recovery

@@ -345,6 +345,32 @@ def case_queue_full(case, rng):
     case.expect.update(lost_msgs=0, requests=0)
 
 
+def case_skips_stalled(case, rng):
+    """The reader queue stalls while 20 resyncs with a baseline and 20 losses queue their skips."""
+    settings(case, 300, 3000, 2, 64, recover=0)
+    case.knob("exact", 1)
+    for _ in range(10):
+        case.send()
+    stall = max(case.time) + 20
+    case.config(stall, "take_ready", 0)
+    case.time = [stall + 20, stall + 20]
+    for _ in range(20):
+        flush_at = max(case.time) + 60
+        case.flush(flush_at)
+        case.time = [flush_at + 40, flush_at + 40]
+        case.send(count=0)
+    for _ in range(20):
+        case.loss(case.seq, 1)
+        case.seq += 1
+        case.send(count=0)
+        case.pause(60)
+    case.config(max(case.time) + 200, "take_ready", 100)
+    case.pause(400)
+    for _ in range(10):
+        case.send()
+    case.expect.update(lost_msgs=20, requests=0)
+
+
 def case_gap_end(case, rng):
     """G is taken afresh: a lower head ahead arrives on B after the gap opened on A."""
     settings(case, 600, 3000, 2, 64)
@@ -570,6 +596,7 @@ CASES = {
     "fh5": case_fh5,
     "straddle": case_straddle,
     "queue_full": case_queue_full,
+    "skips_stalled": case_skips_stalled,
     "gap_end": case_gap_end,
     "chunks": case_chunks,
     "wait_restart": case_wait_restart,

@@ -33,7 +33,7 @@ fi
 cases="fh1:1 fh1_twice:2 fh2:3 fh2_plain:4 fh4_words:5 fh4_desc:6 fh4_stall:7 fh5:8
   single_line:9 no_recover:10 retries_out:11 partial:12 straddle:13 late_race:14
   queue_full:15 gap_end:16 chunks:17 fh4_line_b:18 wait_restart:19 no_retry:20
-  m1_pending_loss:41 m2_resync_floor:42 m3_empty_loss:43
+  m1_pending_loss:41 m2_resync_floor:42 m3_empty_loss:43 skips_stalled:44
   random:21 random:22 random:23 random:24 random:25 random:26
   random_loose:31 random_loose:32 random_loose:33 random_loose:34"
 passed=0

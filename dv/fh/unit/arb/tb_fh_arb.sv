@@ -581,6 +581,8 @@ module tb_fh_arb;
     end
   endfunction
 
+  // A skip entry carries every skip waiting in front of the next packet, so
+  // it stands for that many skips of the model
   function automatic void model_take_entry();
     take_exp_t e;
     if (takes_due.size() == 0) begin
@@ -590,6 +592,13 @@ module tb_fh_arb;
     e = takes_due.pop_front();
     if (e.skip) begin
       if (!take.skip) fail("packet entry where a skip is due");
+      else begin
+        int waiting = 1;
+        while (waiting < takes_due.size() + 1 && takes_due[waiting-1].skip) waiting++;
+        if (take.count == '0 || int'(take.count) > waiting)
+          fail($sformatf("skip entry of %0d skips, %0d skips due", take.count, waiting));
+        else for (int k = 1; k < int'(take.count); k++) void'(takes_due.pop_front());
+      end
     end else if (take.skip || take.line != e.line || take.addr != e.addr || take.len != e.len
                  || take.first != e.first || take.count != e.count)
       fail($sformatf(

@@ -124,8 +124,8 @@ class Model:
         self.events.append((tdata, tuser, self.feed))
         self.seq = (self.seq + 1) & (2**64 - 1)
 
-    def skip(self):
-        self.seq = (self.seq + 1) & (2**64 - 1)
+    def skip(self, count):
+        self.seq = (self.seq + count) & (2**64 - 1)
 
 
 # STIMULUS
@@ -159,9 +159,9 @@ class Case:
         self.next_seq += count
         self.packet(data, first)
 
-    def skip(self):
-        self.out.write("C 0 0 1 0 0 0 " + "0" * 64 + "\n")
-        self.model.skip()
+    def skip(self, count=1):
+        self.out.write(f"C 0 0 1 0 {count} 0 " + "0" * 64 + "\n")
+        self.model.skip(count)
 
     def feed(self, value):
         self.model.feed = value
@@ -247,9 +247,9 @@ def case_skips(case, rng):
     case.skip()
     for _ in range(60):
         for _ in range(rng.choice([0, 0, 1, 3])):
-            case.skip()
+            case.skip(rng.choice([1, 1, 2, 17, rng.randint(3, 2**16 - 1), 2**16 - 1]))
         case.random_packet(MIX, max_msgs=6)
-    case.skip()
+    case.skip(2**16 - 1)
 
 
 def case_stall(case, rng):
