@@ -106,7 +106,13 @@ N below G, which the compare cycle flops beside the head flags. It sets N to G
 and queues a skip behind the earlier takes. A loss request that meets a take
 waits for the next such decision. At a flush the arbiter
 clears its baseline and, when it had one, remembers the old N and queues a
-skip. The first head on A or B after the flush sets the new baseline, no lower
+skip.
+
+Skips wait in a 16-bit count and go ahead of any take. Every waiting skip
+leaves in one reader queue entry, whose ``count`` holds their number, in the
+first cycle that the queue is ready, so a stalled consumer never holds back
+more than one skip entry. The count saturates at 65,535 and drops the skips
+beyond that, which only a stall through as many losses and resyncs can reach. The first head on A or B after the flush sets the new baseline, no lower
 than the old N after a ``CTRL.RESYNC``, and reports [old N, baseline) as a loss
 when the baseline is above the old N. The arbiter therefore needs to know which
 kind of resync it was: ``qlb_fh_cfg`` gives ``o_flush`` and ``o_new_session``.
@@ -133,7 +139,7 @@ its front, four words a cycle, from the line that holds it. It turns each
 packet into chunks of 32 bytes starting at the packet's first byte, the last
 chunk holding the rest, and pulses ``o_read_done`` of the line once the last
 read of a packet has been issued. A skip entry becomes one chunk with ``skip``
-set, whose other fields carry no meaning. The ``count`` of a take and of a
+set and the entry's ``count``, whose other fields carry no meaning. The ``count`` of a take and of a
 first chunk is the packet's message count, not what is left after ``first``.
 A chunk is sent only with a credit, and the reader starts with 8 credits, which
 cover the 5 cycles from a returned credit to the chunk it pays for at one
@@ -150,8 +156,9 @@ each packet from byte 18, one message a cycle, skipping the first ``first``
 messages. It returns a credit for every chunk that leaves its window. It moves
 a message on only while the event FIFO has a free entry for it, counting the
 events in its own pipeline, so backpressure on ``o_ev`` stops the window and
-then the reader. It numbers the events, applies the skips and counts events,
-skipped and unknown messages.
+then the reader. It numbers the events and counts events, skipped and unknown
+messages. A skip chunk adds its ``count`` to the event sequence, in the same
+64-bit add that steps it by one for an event.
 
 Registers
 ---------

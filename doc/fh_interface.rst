@@ -453,6 +453,12 @@ a resync and a request in flight               the request is not retried. Its a
                                                baseline or judged against the new N after it
 a resync and events in the reader or the       they leave as usual, and the skip comes after
 event FIFO                                     them
+losses and resyncs while a stalled consumer    the event sequence still skips one number for
+keeps the reader queue full                    each of them, and those that waited together
+                                               in one jump. Past 65,535 waiting skips the
+                                               count saturates and the further skips are
+                                               dropped, although GAPS_LOST and RESYNCS count
+                                               them all
 a reset of the feed handler alone              the event sequence restarts at EVENT_BASE, so
                                                ``qlb_top`` must resync the feed before the feed
                                                handler is enabled again

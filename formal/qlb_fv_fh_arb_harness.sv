@@ -133,19 +133,22 @@ module qlb_fv_fh_arb_harness
   // CHECKERS
   if (CHECK_ORDER) begin : g_order
     qlb_fv_fh_order u_fv_order (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_flush      (i_flush),
-        .i_new_session(i_new_session),
-        .i_head_valid (i_head_valid),
-        .i_head       (i_head),
-        .i_head_pop   (head_pop),
-        .i_head_take  (head_take),
-        .i_take_valid (take_valid),
-        .i_take       (take),
-        .i_based      (based),
-        .i_next       (next_seq),
-        .i_floor      (u_arb.floor_r)
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_flush       (i_flush),
+        .i_new_session (i_new_session),
+        .i_head_valid  (i_head_valid),
+        .i_head        (i_head),
+        .i_head_pop    (head_pop),
+        .i_head_take   (head_take),
+        .i_take_valid  (take_valid),
+        .i_take        (take),
+        .i_take_ready  (i_take_ready),
+        .i_based       (based),
+        .i_next        (next_seq),
+        .i_lost        (lost),
+        .i_floor       (u_arb.floor_r),
+        .i_skip_waiting(u_arb.skip_pend_r)
     );
   end
 

@@ -31,10 +31,8 @@ module qlb_fv_fh_evseq
   localparam int POS_W = 8;  // packets counted modulo 256
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int GHOST_PTR_W = $clog2(GHOST_DEPTH);
-  localparam int GAP_W = COUNT_W + 8;  // sequences skipped between two events
 
   typedef logic [POS_W-1:0] pos_t;
-  typedef logic [GAP_W-1:0] gap_t;
 
   seq_t ev_seq;
 
@@ -117,38 +115,30 @@ module qlb_fv_fh_evseq
   end
 
   // GHOST EVENT FIFO
-  // Every event made is queued with the sum of the skip counts taken since
-  // the event before it, and leaves the port in order with the next sequence
-  // number plus that sum.
-  gap_t [GHOST_DEPTH-1:0] gap_r;
+  // Every event made is queued with the sequence that it must carry, and
+  // must leave the port in order with it.
+  seq_t [GHOST_DEPTH-1:0] expect_r;
   logic [  GHOST_PTR_W:0] ghost_wr_r;
   logic [  GHOST_PTR_W:0] ghost_rd_r;
-  gap_t                   skips_r;  // sequences skipped since the last event made
   logic                   out_seen_r;
   seq_t                   out_seq_r;
   seq_t                   base_r;
   logic                   ghost_empty;
   logic [  GHOST_PTR_W:0] ghost_count;
-  gap_t                   front_gap;
   seq_t                   out_expect;
 
   assign ghost_empty = (ghost_wr_r == ghost_rd_r);
   assign ghost_count = ghost_wr_r - ghost_rd_r;
-  assign front_gap = gap_r[ghost_rd_r[GHOST_PTR_W-1:0]];
-  assign out_expect  = out_seen_r ? out_seq_r + 1'b1 + seq_t'(front_gap) : base_r + seq_t'(front_gap);
+  assign out_expect  = expect_r[ghost_rd_r[GHOST_PTR_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ghost_wr_r <= '0;
       ghost_rd_r <= '0;
-      skips_r    <= '0;
       out_seen_r <= 1'b0;
     end else begin
       if (i_event_made) begin
         ghost_wr_r <= ghost_wr_r + 1'b1;
-        skips_r    <= '0;
-      end else if (i_skip_done) begin
-        skips_r <= skips_r + gap_t'(skip_due_count);
       end
       if (i_ev_tvalid && i_ev_tready) begin
         ghost_rd_r <= ghost_rd_r + 1'b1;
@@ -162,7 +152,7 @@ module qlb_fv_fh_evseq
       base_r <= i_event_base;
     end
     if (i_event_made) begin
-      gap_r[ghost_wr_r[GHOST_PTR_W-1:0]] <= skips_r;
+      expect_r[ghost_wr_r[GHOST_PTR_W-1:0]] <= next_r;
     end
     if (i_ev_tvalid && i_ev_tready) begin
       out_seq_r <= ev_seq;
@@ -180,7 +170,7 @@ module qlb_fv_fh_evseq
   assign output_ok = !i_ev_tvalid || (!ghost_empty && (ev_seq == out_expect));
   assign skip_ok = !i_skip_done || (skip_due && !i_in_packet);
   assign walk_ok = !i_walk_start || ((arrived_r != walked_r) && !skip_due);
-  assign count_ok = (ghost_count <= (GHOST_PTR_W + 1)'(GHOST_DEPTH)) && !skips_r[GAP_W-1]
+  assign count_ok = (ghost_count <= (GHOST_PTR_W + 1)'(GHOST_DEPTH))
       && ((skip_wr_r - skip_rd_r) <= (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))
       && (!i_event_made || i_in_packet || i_walk_start);
 
@@ -197,11 +187,12 @@ module qlb_fv_fh_evseq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ok);
 
   // COVERS
-  logic out_step;
-  logic skip_between_r;
-  logic two_skips_r;
-  logic first_skip_r;
-  logic full_skip_r;
+  logic       out_step;
+  logic [1:0] skips_r;  // skip chunks taken since the last event made, saturating
+  logic       skip_between_r;
+  logic       two_skips_r;
+  logic       first_skip_r;
+  logic       full_skip_r;
 
   assign out_step = i_ev_tvalid && i_ev_tready && out_seen_r;
 
@@ -209,16 +200,22 @@ module qlb_fv_fh_evseq
   // skip entry that carries the most skips a count can hold
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      skips_r        <= '0;
       skip_between_r <= 1'b0;
       two_skips_r    <= 1'b0;
       first_skip_r   <= 1'b0;
       full_skip_r    <= 1'b0;
     end else begin
+      if (i_event_made) begin
+        skips_r <= '0;
+      end else if (i_skip_done && (skips_r != '1)) begin
+        skips_r <= skips_r + 1'b1;
+      end
       if (i_skip_done && (ghost_wr_r != '0) && (skips_r == '0) && (skip_due_count == count_t'(1)))
       begin
         skip_between_r <= 1'b1;
       end
-      if (i_skip_done && (skips_r == gap_t'(1)) && (skip_due_count == count_t'(1))) begin
+      if (i_skip_done && (skips_r == 2'd1) && (skip_due_count == count_t'(1))) begin
         two_skips_r <= 1'b1;
       end
       if (i_skip_done && (ghost_wr_r != '0) && (skips_r == '0) && (skip_due_count == '1)) begin
@@ -232,16 +229,16 @@ module qlb_fv_fh_evseq
 
   c_skip_between :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_step && skip_between_r && (front_gap == gap_t'(1)));
+      out_step && skip_between_r && (ev_seq == out_seq_r + seq_t'(2)));
   c_two_skips :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_step && two_skips_r && (front_gap == gap_t'(2)));
+      out_step && two_skips_r && (ev_seq == out_seq_r + seq_t'(3)));
   c_skip_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_step && full_skip_r && (front_gap == gap_t'(count_t'('1))));
+      out_step && full_skip_r && (ev_seq == out_seq_r + seq_t'(1) + seq_t'(count_t'('1))));
   c_skip_first :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ev_tvalid && i_ev_tready && !out_seen_r && first_skip_r && (front_gap != '0));
+      i_ev_tvalid && i_ev_tready && !out_seen_r && first_skip_r && (ev_seq != base_r));
   c_fifo_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fifo_full && i_message_waits);
   c_next_after_full :

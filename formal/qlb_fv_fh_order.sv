@@ -1,22 +1,25 @@
-// Every take starts at N and ends above it, and N falls only in a new sequence space.
+// Every take starts at N and ends above it, N falls only in a new sequence space, and every skip is sent.
 // Checkers read only some fields of the records they watch
 /* verilator lint_off UNUSEDSIGNAL */
 module qlb_fv_fh_order
   import qlb_fh_pkg::*;
 (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_flush,
-    input logic                  i_new_session,
-    input logic  [NUM_LINES-1:0] i_head_valid,
-    input head_t [NUM_LINES-1:0] i_head,
-    input logic  [NUM_LINES-1:0] i_head_pop,
-    input logic  [NUM_LINES-1:0] i_head_take,
-    input logic                  i_take_valid,
-    input take_t                 i_take,
-    input logic                  i_based,
-    input seq_t                  i_next,
-    input logic                  i_floor         // arbiter's floor_r
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_flush,
+    input logic                   i_new_session,
+    input logic   [NUM_LINES-1:0] i_head_valid,
+    input head_t  [NUM_LINES-1:0] i_head,
+    input logic   [NUM_LINES-1:0] i_head_pop,
+    input logic   [NUM_LINES-1:0] i_head_take,
+    input logic                   i_take_valid,
+    input take_t                  i_take,
+    input logic                   i_take_ready,
+    input logic                   i_based,
+    input seq_t                   i_next,
+    input logic                   i_lost,
+    input logic                   i_floor,        // arbiter's floor_r
+    input count_t                 i_skip_waiting  // arbiter's skip_pend_r
 );
 
   // TAKE OF THIS CYCLE
@@ -117,6 +120,37 @@ module qlb_fv_fh_order
 
   assign pops_ok = (pop_ok == '1);
 
+  // SKIPS
+  // One skip is owed for each loss and for each resync made with a baseline.
+  // The loss pulse comes a cycle after its decision, so the baseline flag of
+  // the cycle before tells a loss from the lost range of a new baseline.
+  // Every skip entry carries all the skips owed, up to the largest count.
+  logic   flush_based_r;
+  count_t owed_r;  // skips owed before this cycle's loss pulse
+  count_t owed;
+  logic   skip_made;
+  logic   skip_sent;
+  logic   skip_entry;
+  logic   skip_prompt;
+  logic   skip_state;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_based_r <= 1'b0;
+      owed_r        <= '0;
+    end else begin
+      flush_based_r <= i_flush && i_based;
+      owed_r        <= skip_sent ? '0 : owed;
+    end
+  end
+
+  assign skip_made   = (i_lost && based_r) || flush_based_r;
+  assign owed        = (skip_made && (owed_r != '1)) ? owed_r + 1'b1 : owed_r;
+  assign skip_sent   = i_take_valid && i_take.skip;
+  assign skip_entry  = !skip_sent || ((i_take.count == owed) && (owed != '0));
+  assign skip_prompt = !i_take_ready || (owed == '0) || skip_sent;
+  assign skip_state  = (i_skip_waiting == owed);
+
   // ASSERTIONS
   a_take_at_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_at_next);
@@ -132,6 +166,12 @@ module qlb_fv_fh_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) floor_kept);
   a_pop_dup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pops_ok);
+  a_skip_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_entry);
+  a_skip_prompt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_prompt);
+  a_skip_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_state);
 
   // COVERS
   logic [NUM_LINES-1:0] dup_pop;
@@ -148,6 +188,9 @@ module qlb_fv_fh_order
   c_floor_kept :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       past_valid_r && i_based && !based_r && !fresh_r && (i_next == next_r) && delivered_r);
+  c_skips_merged :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      skip_sent && (i_take.count > count_t'(1)));
   c_session_falls :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       past_valid_r && i_based && !based_r && (i_next < next_r));

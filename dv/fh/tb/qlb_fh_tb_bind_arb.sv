@@ -12,6 +12,8 @@ module qlb_fh_tb_bind_arb
     input logic   [NUM_LINES-1:0] i_head_take,
     input logic                   i_take_valid,
     input take_t                  i_take,
+    input logic                   i_take_ready,
+    input count_t                 i_skip_waiting,
     input logic                   i_based,
     input seq_t                   i_next,
     input logic                   i_floor,
@@ -56,19 +58,22 @@ module qlb_fh_tb_bind_arb
 
   // ORDER
   qlb_fv_fh_order u_fv_order (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_new_session(i_new_session),
-      .i_head_valid (i_head_valid),
-      .i_head       (i_head),
-      .i_head_pop   (i_head_pop),
-      .i_head_take  (i_head_take),
-      .i_take_valid (i_take_valid),
-      .i_take       (i_take),
-      .i_based      (i_based),
-      .i_next       (i_next),
-      .i_floor      (i_floor)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_new_session (i_new_session),
+      .i_head_valid  (i_head_valid),
+      .i_head        (i_head),
+      .i_head_pop    (i_head_pop),
+      .i_head_take   (i_head_take),
+      .i_take_valid  (i_take_valid),
+      .i_take        (i_take),
+      .i_take_ready  (i_take_ready),
+      .i_based       (i_based),
+      .i_next        (i_next),
+      .i_lost        (i_lost),
+      .i_floor       (i_floor),
+      .i_skip_waiting(i_skip_waiting)
   );
 
   // ACCOUNT
@@ -134,6 +139,8 @@ bind qlb_fh_top qlb_fh_tb_bind_arb u_tb_arb_checks (
     .i_head_take      (head_take),
     .i_take_valid     (take_valid),
     .i_take           (take),
+    .i_take_ready     (take_ready),
+    .i_skip_waiting   (u_arb.skip_pend_r),
     .i_based          (based),
     .i_next           (next_seq),
     .i_floor          (u_arb.floor_r),
