@@ -37,7 +37,7 @@ module qlb_fh_line
   localparam int ROW_W = ADDR_W - BANK_W;
   localparam int BANK_WORDS = WORDS / NUM_BANKS;
   localparam int DESC_DEPTH = WORDS / NUM_BANKS;
-  localparam int OUT_DEPTH = TAKE_DEPTH + 2;  // reader queue, the packet being read, a late done
+  localparam int OUT_DEPTH = TAKE_DEPTH + 2;  // reader queue, a late read done and one spare
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -126,19 +126,23 @@ module qlb_fh_line
     end
   end
 
+  line_count_t count_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r  <= '0;
       start_r   <= '0;
       discard_r <= 1'b1;
-      o_count   <= '0;
+      count_r   <= '0;
     end else begin
       wr_ptr_r  <= wr_ptr_nxt;
       start_r   <= start_nxt;
       discard_r <= discard_nxt;
-      o_count   <= reason;
+      count_r   <= reason;
     end
   end
+
+  assign o_count = count_r;
 
   // BUFFER BANKS
   logic  [NUM_BANKS-1:0] bank_wr_en;
@@ -181,7 +185,8 @@ module qlb_fh_line
   end
 
   // READ ROTATION
-  logic rd_valid_r;
+  logic                  rd_valid_r;
+  word_t [NUM_BANKS-1:0] rd_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,10 +202,12 @@ module qlb_fh_line
     end
     if (rd_valid_r) begin
       for (int j = 0; j < NUM_BANKS; j++) begin
-        o_rd_data[j] <= bank_rd_data[bank_t'(j)+rd_rotate_r];
+        rd_data_r[j] <= bank_rd_data[bank_t'(j)+rd_rotate_r];
       end
     end
   end
+
+  assign o_rd_data = rd_data_r;
 
   // DESCRIPTOR FIFO
   logic head_valid_nxt;
@@ -266,9 +273,10 @@ module qlb_fh_line
   // READY AND HELD COUNTS
   // The write pointer of this cycle stands in for the next one, so the held
   // words trail a beat by one cycle.
-  logic desc_full_nxt;
-  logic buffer_full_nxt;
-  ptr_t held_words;
+  logic  desc_full_nxt;
+  logic  buffer_full_nxt;
+  ptr_t  held_words;
+  held_t held_words_r;
 
   assign buffer_full_nxt = (wr_ptr_nxt[ADDR_W-1:0] == free_ptr_r[ADDR_W-1:0]) &&
       (wr_ptr_nxt[ADDR_W] != free_ptr_r[ADDR_W]);
@@ -279,12 +287,14 @@ module qlb_fh_line
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tready_r     <= 1'b1;
-      o_held_words <= '0;
+      held_words_r <= '0;
     end else begin
       tready_r     <= !buffer_full_nxt && !desc_full_nxt;
-      o_held_words <= held_t'(held_words);
+      held_words_r <= held_t'(held_words);
     end
   end
+
+  assign o_held_words = held_words_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

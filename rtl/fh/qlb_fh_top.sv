@@ -323,18 +323,22 @@ module qlb_fh_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ev_tvalid && !i_ev_tready |=> o_ev_tvalid && $stable(
       {o_ev_tdata, o_ev_tuser, o_ev_tid}
-  ));
+  ))
+  else $error("qlb_fh_top: event beat changed while stalled");
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_tvalid && !i_req_tready |=> o_req_tvalid && $stable(
       o_req_tdata
-  ));
+  ))
+  else $error("qlb_fh_top: request beat changed while stalled");
   a_ab_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) &tready[LINE_B:LINE_A]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &tready[LINE_B:LINE_A])
+  else $error("qlb_fh_top: line A or B not ready");
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {o_ev_tvalid, o_req_tvalid, o_r_tready, o_irq}
-  ));
+  ))
+  else $error("qlb_fh_top: valid, ready or interrupt output unknown");
 `endif
 
 endmodule
