@@ -486,6 +486,79 @@ added a test.
      - make fh-test (stress_timeout_sweep, stress_timers_zero,
        stress_retries_max), make formal-fh_progress
 
+Feed handler release review
+---------------------------
+
+A reading of the feed handler's RTL against its interface note before the
+release gave these. Each row has a directed top-level case, written by the
+model's generator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A consumer stall keeps the reader queue full while 17 resyncs, or 17
+       losses, each make a skip. The arbiter counted waiting skips in 4 bits,
+       so the count wrapped and ``qlb_top`` would have seen no gap for 16 of
+       them.
+     - medium
+     - Every waiting skip leaves in one reader queue entry that carries their
+       number, and the decoder adds that number to the event sequence. The
+       count saturates only after 65,535 skips behind a full queue.
+     - make fh-test (resync_skips_stalled, loss_skips_stalled),
+       make formal-fh_evseq, make formal-fh_order
+   * - ARB_WAIT lowered during an open gap, and REQ_TIMEOUT lowered while a
+       request is unanswered. The timers keep the value they were loaded
+       with, which the interface note did not say.
+     - low
+     - No RTL change. The interface note states that each timer takes its
+       register when it starts, and the model follows it.
+     - make fh-test (wait_lowered_open, timeout_lowered_confirmed)
+   * - CTRL.RECOVER cleared during a confirmed gap. The design declares the
+       gap lost at once, which the interface note did not list.
+     - low
+     - No RTL change. The interface note lists it as a loss, and the model
+       follows it.
+     - make fh-test (recover_cleared_confirmed)
+   * - HIGH_WATER exceeded by the words of a packet still being written. The
+       design counts them, as the interface note says, and the model did not.
+     - low
+     - Model fix.
+     - make fh-test (hold_partial_frame)
+   * - FEED written while events wait in the event FIFO. The design gives an
+       event the FEED of the cycle it entered the FIFO, as the note says, and
+       the model that of the take.
+     - low
+     - Model fix. The events in flight at the write may carry either value,
+       and the stream changes value once.
+     - make fh-test (feed_write_backlog)
+   * - CTRL.RESYNC while a consumer stall keeps heads waiting for a full
+       reader queue. The design drops them at the resync and counts them
+       lost, as the note says, and the model had taken them.
+     - low
+     - Model fix. The model holds takes behind a full reader queue.
+     - make fh-test (resync_queue_full)
+   * - A packet whose first book message follows skipped messages gives its
+       first event 49 cycles after its last beat, past the 16 cycles of the
+       latency target.
+     - low
+     - No change. The walk takes a cycle a message, as planned, and the
+       README lists the miss.
+     - make fh-test (latency_leading_skipped, a listed known failure)
+
+The same reading corrected the interface note where it differed from the
+design without a fault: retries that fall due while a request waits are sent
+as one request behind it, the first timeout comes 2 and 1 cycles late at the
+two largest values of REQ_TIMEOUT, G is lowered only at decisions that take
+nothing, and reset defines the valid, ready and interrupt outputs rather than
+every output. It also drove three outputs of the line unit from registers of
+their own and added messages to the top level's assertions. A request and an
+overlap take across 2^32 got a passing case (seq_carry_32).
+
 Runs behind the tables
 ----------------------
 
