@@ -49,7 +49,9 @@ and Known issues gives their figures:
 | Feed handler | `qlb_fh_top`, a block of its own with A/B line arbitration and gap recovery, whose event output drives the event input (see Feed handler) |
 
 Every figure under Measured results was measured on the release RTL of
-`qlb_top`, which this tree keeps unchanged.
+`qlb_top`. This tree changes it only in the order table's hierarchy, where the
+row pipeline became the module `qlb_ot_rows` beside the walk so that each can
+be laid out on its own, with the same logic.
 
 ## Features
 
@@ -151,7 +153,12 @@ case files").
 ## Measured results
 
 Every figure below was measured by the target in its last column on the
-release tree, whose `qlb_top` RTL this tree keeps unchanged. The CI run and
+release tree, whose `qlb_top` RTL this tree keeps but for the order table's
+split into two modules (see Release 1.0). A Yosys equivalence check of the
+flattened order table, before against after the split, proved every point at
+the small and reduced sizes (run by hand, not a make target), and the
+top-level cases, the unit tests, the order table's proofs and its test bugs
+passed on the split. `make synth` was not run again on it. The CI run and
 the coverage, mutant and proof figures were measured again on this tree, and
 the `qlb_cfg`, `qlb_best` and `qlb_delta` layouts on the `qlb_top` RTL of
 this tree alone. The top-level figures come from `make tb-test`, which prints
