@@ -296,9 +296,9 @@ column.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| top-level cases | every case passes | 86 passed, 0 failed | make fh-test |
+| top-level cases | every case passes | 100 passed, 0 failed, and latency_leading_skipped failed as listed in the known issues | make fh-test |
 | line and branch coverage of `rtl/fh` over every top-level case | 90% of lines and of branches | 99.6% of lines and 100% of branches, with the exclusions of `dv/fh/cov/exclusions.txt` | make fh-coverage |
-| cover points of the feed handler's test plan | every point reached | 57 of 57, none listed as a known miss | make fh-coverage |
+| cover points of the feed handler's test plan | every point reached | 67 of 67, none listed as a known miss | make fh-coverage |
 | proofs at the small size | every task passes | 8 proof files, 20 tasks passed: order, accounting, progress and registers by induction, ring ownership by induction on the 16-word line with and without TREADY, the 64-word A and B ring bounded at 18 steps, the event sequence bounded at 9 steps in the small and reduced builds | make formal |
 | deliberate test bugs, 30 on drawn lines, each against one unit test or a list of top-level cases | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 0 survived, 0 errors, none waived (make mutants in CI), and 462 s alone with 4 jobs (make mutants-fh) | make mutants, make mutants-fh |
 | both lines at one beat every cycle, output ready | no backpressure, no drop | 0 drops on A and B (dual_rate_skew0, dual_rate_skew_a_lags, dual_rate_skew_b_lags) | make fh-test |
@@ -311,7 +311,7 @@ column.
 | confirmation after opening, one line, ARB_WAIT 2,000 | within ARB_WAIT + 16 | 2,000 cycles | make fh-test (gap_one_line) |
 | longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,003 cycles | make fh-test (answer_none) |
 | unit testbenches | every case passes | 33 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
-| netlist at the reduced size | | 68,803 cells with 18 register-file tiles | make fh-gl-synth |
+| netlist at the reduced size | | 68,572 cells with 18 register-file tiles | make fh-gl-synth |
 | control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles of xcheck_basic (134 events, 1 request, 60 reads) and 5,683 cycles of xcheck_drops (103 events, 60 reads) on both, all as the model expects, and 244 and 204 beat lines of the netlist the same as the RTL run's, cycle included, with netlist runs of 145 s and 184 s | make fh-xcheck-rtl, make fh-xcheck-gl |
 | the netlist comparison with one gate changed | fails | fails at the first differing event, edge 556 (order ID bit 0) | make fh-xcheck-fault |
 | netlist and RTL in Verilator on 13 cases, reduced size | the model's events, requests and registers, and the same beats | 13 passed, 0 failed on both, 515,074 cycles in all, 47,708 beat lines the same, cycle included, and 1,090 s of netlist run (10 minutes with -j2) | make fh-gl-test |
