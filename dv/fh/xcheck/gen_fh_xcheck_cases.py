@@ -59,7 +59,7 @@ def count_hold(self):
         for name in ('A', 'B'):
             line = self.lines[name]
             line.settle(self.now)
-            if line.held() > self.high_water:
+            if line.held(self.now) > self.high_water:
                 TALLY['hold on words'] += 1
                 return
             if len(line.descs) > line.cap_desc * 3 // 4:
