@@ -103,7 +103,7 @@ def xcheck_basic():
 # covering each, faulty unasked packets on R, then a CTRL.RESYNC that loses the
 # range up to the new baseline.
 def xcheck_drops():
-    c = fh_cases.Case('xcheck_drops', SEED + 1, ev_ready=90)
+    c = fh_cases.Case('xcheck_drops', SEED + 1)
     cycle = c.setup(high_water=HIGH_WATER, arb_wait=600)
     packets = [c.feed.packet(c.rng.randrange(1, 6)) for _ in range(24)]
     swap_a = {3: (fh_cases.runt(packets[3], 17), 0), 7: (fh_cases.bad_session(packets[7]), 0),
