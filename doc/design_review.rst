@@ -583,10 +583,11 @@ The feed handler plan and model rows were run on the tree that added the
 feed handler: ``make fh-test`` on its 64 top-level cases with 64 passed and 0
 failed, ``make unit-fh_arb`` with 33 passed and ``make unit-fh_decode`` with
 12 passed, ``make fh-sys`` with 4 passed, and ``make model`` with both models
-passing. The closure rows were run on this tree: ``make fh-test`` with 71
-passed and 0 failed, ``make unit-fh_cfg`` with 3 passed, every task of the
-feed handler's proofs, and ``make fh-xcheck-gl``. ``make model`` was not run
-again.
+passing. The closure and release review rows were run on this tree:
+``make fh-test`` with 100 passed, 0 failed and latency_leading_skipped failing
+as listed, ``make unit-fh_arb`` with 34 passed, ``make unit-fh_decode`` with 12
+passed, ``make unit-fh_cfg`` with 3 passed, and every task of the feed
+handler's proofs in ``make formal``. ``make model`` was not run again.
 
 The Yosys flop counts of qlb_sched and qlb_delta in the strike-state row were
 measured by hand on an earlier tree and not repeated. Every row now names a

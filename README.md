@@ -310,11 +310,11 @@ column.
 | request after confirmation | within 4 cycles | 3 cycles | make fh-test (answer_late) |
 | confirmation after opening, one line, ARB_WAIT 2,000 | within ARB_WAIT + 16 | 2,000 cycles | make fh-test (gap_one_line) |
 | longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,003 cycles | make fh-test (answer_none) |
-| unit testbenches | every case passes | 33 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
+| unit testbenches | every case passes | 34 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
 | netlist at the reduced size | | 68,572 cells with 18 register-file tiles | make fh-gl-synth |
-| control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles of xcheck_basic (134 events, 1 request, 60 reads) and 5,683 cycles of xcheck_drops (103 events, 60 reads) on both, all as the model expects, and 244 and 204 beat lines of the netlist the same as the RTL run's, cycle included, with netlist runs of 145 s and 184 s | make fh-xcheck-rtl, make fh-xcheck-gl |
+| control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles of xcheck_basic (134 events, 1 request, 60 reads) and 5,683 cycles of xcheck_drops (103 events, 60 reads) on both, all as the model expects, and 244 and 204 beat lines of the netlist the same as the RTL run's, cycle included, with netlist runs of 121 s and 145 s | make fh-xcheck-rtl, make fh-xcheck-gl |
 | the netlist comparison with one gate changed | fails | fails at the first differing event, edge 556 (order ID bit 0) | make fh-xcheck-fault |
-| netlist and RTL in Verilator on 13 cases, reduced size | the model's events, requests and registers, and the same beats | 13 passed, 0 failed on both, 515,074 cycles in all, 47,708 beat lines the same, cycle included, and 1,090 s of netlist run (10 minutes with -j2) | make fh-gl-test |
+| netlist and RTL in Verilator on 13 cases, reduced size | the model's events, requests and registers, and the same beats | 13 passed, 0 failed on both, 515,074 cycles in all, 47,708 beat lines the same, cycle included, and 1,118 s of netlist run (10 minutes with -j2) | make fh-gl-test |
 | feed handler into `qlb_top` with single-line losses and one lost gap | both models match, one GAP and the stale flag in `qlb_top` | 2 cases on 2 seeds passed, GAP 1 and STALE 0x3 | make fh-sys |
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
 | worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 809.9 ps (arbiter), 915.1 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers) | make synth SYN_TOP=qlb_fh_<unit> |
