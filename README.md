@@ -317,8 +317,8 @@ column.
 | netlist and RTL in Verilator on 13 cases, reduced size | the model's events, requests and registers, and the same beats | 13 passed, 0 failed on both, 515,074 cycles in all, 47,708 beat lines the same, cycle included, and 1,118 s of netlist run (10 minutes with -j2) | make fh-gl-test |
 | feed handler into `qlb_top` with single-line losses and one lost gap | both models match, one GAP and the stale flag in `qlb_top` | 2 cases on 2 seeds passed, GAP 1 and STALE 0x3 | make fh-sys |
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
-| worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 809.9 ps (arbiter), 915.1 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers) | make synth SYN_TOP=qlb_fh_<unit> |
-| feed handler at full size | at least 222 ps at 450 MHz | 730.8 ps (line R, from `i_r_tdata` to its TREADY), 110,108 cells and 216 register-file tiles, every unit at 730.8 ps or more | make synth SYN_TOP=qlb_fh_top |
+| worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 847.0 ps (arbiter), 903.2 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers), the arbiter and decoder on this tree and the others on the tree before the skip count fix, which left their logic as it was | make synth SYN_TOP=qlb_fh_<unit> |
+| feed handler at full size | at least 222 ps at 450 MHz | 730.8 ps (line R, from `i_r_tdata` to its TREADY), 110,108 cells and 216 register-file tiles, every unit at 730.8 ps or more, on the tree before the skip count fix (not run again) | make synth SYN_TOP=qlb_fh_top |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_fh_decode closes: 22,598 of 22,598 nets routed, 0 violations, setup 268.7 and 1,190.8 ps, hold 104.0 and 50.7 ps at WC and BC (22,409 cells, utilization 40.6%, 2 h 14 min, 8.6 GB). qlb_fh_arb closes: 5,732 of 5,732 nets, 0 violations, setup 569.7 and 971.7 ps, hold 91.3 and 42.2 ps (5,258 cells, 43.1%, 18 min, 3.3 GB). qlb_fh_recover closes: 3,873 of 3,873 nets, 0 violations, setup 1,043.0 and 1,457.1 ps, hold 63.9 and 32.2 ps (3,639 cells, 43.0%, 13 min, 2.7 GB). The other four units have no result (see the known issues) | make pnr-qlb_fh_decode, make pnr-qlb_fh_arb, make pnr-qlb_fh_recover |
 
 ## Known issues
