@@ -292,7 +292,7 @@ reset).
 | make pnr-qlb_fh_decode, make pnr-qlb_fh_arb, ... | layout of one unit of the feed handler at the reduced size, from the project's layout config and SDC, with `qlb_fh_line_r` for line R (outside CI, see `syn/README.rst`) |
 
 Every figure below was measured on this tree by the target in its last
-column.
+column, except where a row names the tree before the skip count fix.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
