@@ -35,8 +35,8 @@ and Known issues gives their figures:
   entering levels are exact;
 - random order IDs fill the table before 65,536 orders, at 44,868;
 - the block is timed at 450 MHz in ASAP7 before placement as a whole, with
-  265.9 ps of slack, but after routing for five units only, because the other
-  units have no closed layout;
+  265.9 ps of slack, but after routing for six units only, because the ladder
+  and the order table have no closed layout;
 - the level proof is bounded at 13 steps and does not reach a slide's folds,
   which the same checker follows in every simulation instead.
 
@@ -196,7 +196,7 @@ reference model.
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). qlb_cfg closes: 12,190 of 12,190 nets routed, 0 violations, setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps at WC and BC (12,052 cells, utilization 41.3%, 1 h 17 min, 5.1 GB). qlb_best closes: 25,876 of 25,876 nets routed, 0 violations, setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps at WC and BC (25,545 cells, 2 macros, utilization 41.5%, 2 h 8 min, 9.7 GB). qlb_delta closes: 27,641 of 27,641 nets routed, 0 violations, setup 596.7 and 1,185.8 ps, hold 85.3 and 15.5 ps at WC and BC (27,243 cells, 6 macros, utilization 40.6%, 2 h 17 min, 10.0 GB). The other three units have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_delta |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). qlb_cfg closes: 12,190 of 12,190 nets routed, 0 violations, setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps at WC and BC (12,052 cells, utilization 41.3%, 1 h 17 min, 5.1 GB). qlb_best closes: 25,876 of 25,876 nets routed, 0 violations, setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps at WC and BC (25,545 cells, 2 macros, utilization 41.5%, 2 h 8 min, 9.7 GB). qlb_delta closes: 27,641 of 27,641 nets routed, 0 violations, setup 596.7 and 1,185.8 ps, hold 85.3 and 15.5 ps at WC and BC (27,243 cells, 6 macros, utilization 40.6%, 2 h 17 min, 10.0 GB). qlb_sched closes: 36,969 of 36,969 nets routed, 0 violations, setup 451.1 and 892.9 ps, hold 66.6 and 31.2 ps at WC and BC (36,610 cells, 4 macros, utilization 41.0%, 2 h 48 min, 13.3 GB). The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_delta, make pnr-qlb_sched |
 | CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 28 min 22 s on the CI machine, and 30 min 23 s on the 8-core build machine with nothing else running (227 min of processor time): 76 and 86 top-level cases passed, 0 failed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived (529 s), and every other target passed | .ci/run |
 
 ## Formal proofs
@@ -341,7 +341,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for five units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros before the order table's rebuild add queue was cut to 16 entries at that size (make gl-synth, not rerun since), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` closes on the release RTL (make pnr-qlb_cfg, 1 h 17 min, 5.1 GB). The first run of `qlb_best` on the release RTL routed every net with no DRC violation and met setup at both corners, but missed hold at BC by 1.7 ps on a flop feeding its leaf tile's write address (2 h 21 min, 9.8 GB). With hold repaired to a 20 ps margin the second run closes, with 9.7 ps of hold slack at BC (make pnr-qlb_best, 2 h 8 min, 9.7 GB). `qlb_delta` closes at its first attempt in this config (make pnr-qlb_delta, 2 h 17 min, 10.0 GB). A run of `qlb_sched` was stopped in its detailed route, which could not finish in the time it had (439.6 ps of setup slack after global route). A third run of `qlb_ladder`, on the release RTL in this config, was stopped in its detailed route after 1 h 16 min, with 9,426 violations after the first iteration and 5,259 at 60% of the second (387.4 ps of setup slack after global route, 12.0 GB), because it could not have finished in the time it had, so the ladder needs more room around its 18 tiles. The order table is now 43,584 cells at the reduced size with a 16-entry rebuild add queue (make pnr-synth-qlb_order_table), down from 59,887, and is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros (make pnr-synth-qlb_ot_rows) and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. The order table, scheduler and ladder have no finished layout. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for six units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros before the order table's rebuild add queue was cut to 16 entries at that size (make gl-synth, not rerun since), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` closes on the release RTL (make pnr-qlb_cfg, 1 h 17 min, 5.1 GB). The first run of `qlb_best` on the release RTL routed every net with no DRC violation and met setup at both corners, but missed hold at BC by 1.7 ps on a flop feeding its leaf tile's write address (2 h 21 min, 9.8 GB). With hold repaired to a 20 ps margin the second run closes, with 9.7 ps of hold slack at BC (make pnr-qlb_best, 2 h 8 min, 9.7 GB). `qlb_delta` closes at its first attempt in this config (make pnr-qlb_delta, 2 h 17 min, 10.0 GB). A first run of `qlb_sched` was stopped in its detailed route, which could not finish in the time it had (439.6 ps of setup slack after global route), and the second closes on the release RTL (make pnr-qlb_sched, 2 h 48 min, 13.3 GB in the detailed router). A third run of `qlb_ladder`, on the release RTL in this config, was stopped in its detailed route after 1 h 16 min, with 9,426 violations after the first iteration and 5,259 at 60% of the second (387.4 ps of setup slack after global route, 12.0 GB), because it could not have finished in the time it had, so the ladder needs more room around its 18 tiles. The order table is now 43,584 cells at the reduced size with a 16-entry rebuild add queue (make pnr-synth-qlb_order_table), down from 59,887, and is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros (make pnr-synth-qlb_ot_rows) and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. The order table and the ladder have no finished layout. See `syn/README.rst`. |
 | RAM wire share is scaled, not measured, at full size | no | After routing at the reduced size, `qlb_best`'s leaf RAMs lost at most 90 ps (read data) and `qlb_delta`'s RAMs at most 106 ps (parameter read data), 327 ps (parameter write data) and 134 ps (last-delta address). Scaled by the square root of the full-size tile count, the delta's parameter write data keeps 330 ps of its 1,933.5 ps before placement, the smallest margin, so no RAM path was re-registered (see `syn/README.rst`). No full-size array has been placed. The ladder's figures are from global route only: address and enable nets lost 320 to 610 ps, write data at most 379 ps and read data at most 242 ps. |
 
 ### Feed handler
