@@ -319,7 +319,7 @@ column, except where a row names the tree before the skip count fix.
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
 | worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 847.0 ps (arbiter), 903.2 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers), the arbiter and decoder on this tree and the others on the tree before the skip count fix, which left their logic as it was | make synth SYN_TOP=qlb_fh_<unit> |
 | feed handler at full size | at least 222 ps at 450 MHz | 730.8 ps (line R, from `i_r_tdata` to its TREADY), 110,108 cells and 216 register-file tiles, every unit at 730.8 ps or more, on the tree before the skip count fix (not run again) | make synth SYN_TOP=qlb_fh_top |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_fh_decode closes: 22,598 of 22,598 nets routed, 0 violations, setup 268.7 and 1,190.8 ps, hold 104.0 and 50.7 ps at WC and BC (22,409 cells, utilization 40.6%, 2 h 14 min, 8.6 GB). qlb_fh_arb closes: 5,732 of 5,732 nets, 0 violations, setup 569.7 and 971.7 ps, hold 91.3 and 42.2 ps (5,258 cells, 43.1%, 18 min, 3.3 GB). qlb_fh_recover closes: 3,873 of 3,873 nets, 0 violations, setup 1,043.0 and 1,457.1 ps, hold 63.9 and 32.2 ps (3,639 cells, 43.0%, 13 min, 2.7 GB). The other four units have no result (see the known issues) | make pnr-qlb_fh_decode, make pnr-qlb_fh_arb, make pnr-qlb_fh_recover |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Every unit closes, on the tree before the skip count fix. qlb_fh_decode: 22,598 of 22,598 nets routed, 0 violations, setup 268.7 and 1,190.8 ps, hold 104.0 and 50.7 ps at WC and BC (22,409 cells, utilization 40.6%, 2 h 14 min, 8.6 GB). qlb_fh_cfg: 11,433 of 11,433 nets, 0 violations, setup 1,226.8 and 1,490.5 ps, hold 95.7 and 49.8 ps (11,179 cells, 41.5%, 45 min, 4.9 GB). qlb_fh_line: 9,248 of 9,248 nets, 0 violations, setup 937.8 and 1,407.5 ps, hold 86.0 and 33.5 ps (8,789 cells, 6 macros, 41.7%, 1 h 6 min, 4.8 GB). qlb_fh_line_r: 9,207 of 9,207 nets, 0 violations, setup 803.6 and 1,340.6 ps, hold 96.2 and 25.0 ps (8,749 cells, 6 macros, 41.5%, 38 min, 4.7 GB). qlb_fh_arb: 5,732 of 5,732 nets, 0 violations, setup 569.7 and 971.7 ps, hold 91.3 and 42.2 ps (5,258 cells, 43.1%, 18 min, 3.3 GB). qlb_fh_recover: 3,873 of 3,873 nets, 0 violations, setup 1,043.0 and 1,457.1 ps, hold 63.9 and 32.2 ps (3,639 cells, 43.0%, 13 min, 2.7 GB). qlb_fh_reader: 4,551 of 4,551 nets, 0 violations, setup 738.7 and 1,219.6 ps, hold 89.2 and 43.6 ps (3,742 cells, 47.5%, 21 min, 3.6 GB) | make pnr-qlb_fh_decode, make pnr-qlb_fh_cfg, make pnr-qlb_fh_line, make pnr-qlb_fh_line_r, make pnr-qlb_fh_arb, make pnr-qlb_fh_recover, make pnr-qlb_fh_reader |
 
 ## Known issues
 
@@ -348,7 +348,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| The feed handler is laid out in part | yes, the plan's 450 MHz after routing at the reduced size | At the reduced size the whole feed handler has 64,285 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), with its event FIFO cut to 4 entries there, past the 40,000 cells up to which a block is laid out whole, because the decoder, the registers and the lines keep their logic at every buffer size. It is therefore laid out unit by unit, and the target of a whole layout below 40,000 cells is missed with that figure. `qlb_fh_decode`, `qlb_fh_arb` and `qlb_fh_recover` close at their first attempts (268.7 ps of setup slack at WC is the smallest). The runs of `qlb_fh_cfg` and `qlb_fh_line` were lost in their detailed routes when the build machine's disk filled up, and `qlb_fh_reader` and `qlb_fh_line_r` have not been run. No path between units is timed after routing. The whole feed handler is timed before placement (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). See `syn/README.rst`. |
+| The feed handler is laid out unit by unit | yes, the plan's layout of the whole feed handler below 40,000 cells | At the reduced size the whole feed handler has 64,285 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), with its event FIFO cut to 4 entries there (79,257 with 16 entries), past the 40,000 cells up to which a block is laid out whole, because the decoder, the registers and the lines keep their logic at every buffer size. It is therefore laid out unit by unit, and the whole layout below 40,000 cells is missed with that figure. Every one of its seven units closes at 450 MHz with delays on all its ports, on the tree before the skip count fix (see Measured results). The arbiter and decoder layouts are of their RTL before that fix and were not repeated. The other units' logic is unchanged by it. No path between units is timed after routing. The whole feed handler is timed before placement (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). See `syn/README.rst`. |
 | Ring ownership of lines A and B and the event sequence are proved to a depth | no, the proofs state their depths | `fh_ring` and `fh_ring_r` prove ring ownership by k-induction on the line unit at 16 words, without and with TREADY, so across any number of wraps, with invariants of the line's pointers, descriptor queue and outstanding takes that the same induction proves. The 64-word ring of lines A and B is proved only to 18 steps (task `bmc` of `fh_ring`), short of the 64 beats that a wrap needs at that size, where the wrap is checked by the 16-word induction of the same unit and by the same checker in simulation. `fh_evseq` is bounded at 9 steps. In the reduced build (task `reduced`) the 4-entry event FIFO fills at step 7, inside the proof, but the 16-entry FIFO of the small and full-size builds fills only in the cover task and in simulation. The ring proofs take the line check's walk and session verdicts as free, and the event sequence proof assumes the reader's chunk framing (see `formal/README.rst`). |
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
