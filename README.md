@@ -275,6 +275,16 @@ reset of the feed handler alone restarts its event sequence, so it must be
 followed by `qlb_top`'s resync of the feed (the interface note, Resync and
 reset).
 
+This is release 1.0 of the feed handler, and its VERSION register reads
+0x00010000. Its proofs, coverage and deliberate test bugs run in CI with
+`qlb_top`'s, its netlist passes the netlist and four-state runs at the
+reduced size, and each of its seven units closes its layout at 450 MHz. A
+release review of its RTL found one fault, a count of waiting skips that could
+wrap behind a stalled consumer, which is fixed (see the design review note,
+Feed handler release review). Known issues lists what misses a requirement:
+the whole-block layout below 40,000 cells, and the latency of a packet whose
+first book message follows skipped ones.
+
 | Target | What it runs |
 | --- | --- |
 | make lint | also Verilator -Wall on the full and reduced feed handler and slang on it (`lint-fh-*`), and the feed handler's note, header and qlb_fh_cfg in `lint-regs` |
