@@ -184,7 +184,7 @@ reference model.
 | rebuild add queue against its own cycle model | | 145,304 checks at full size, 140,586 at the small size and 129,291 at the reduced size, 0 failed | make unit-ot_addq |
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (691 of 701), branches 96.0% (1,023 of 1,066), over 76 cases | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 529 s in CI | make mutants |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 559 s in CI | make mutants |
 | formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script | make synth |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
@@ -197,7 +197,7 @@ reference model.
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). qlb_cfg closes: 12,190 of 12,190 nets routed, 0 violations, setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps at WC and BC (12,052 cells, utilization 41.3%, 1 h 17 min, 5.1 GB). qlb_best closes: 25,876 of 25,876 nets routed, 0 violations, setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps at WC and BC (25,545 cells, 2 macros, utilization 41.5%, 2 h 8 min, 9.7 GB). qlb_delta closes: 27,641 of 27,641 nets routed, 0 violations, setup 596.7 and 1,185.8 ps, hold 85.3 and 15.5 ps at WC and BC (27,243 cells, 6 macros, utilization 40.6%, 2 h 17 min, 10.0 GB). qlb_sched closes: 36,969 of 36,969 nets routed, 0 violations, setup 451.1 and 892.9 ps, hold 66.6 and 31.2 ps at WC and BC (36,610 cells, 4 macros, utilization 41.0%, 2 h 48 min, 13.3 GB). The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_delta, make pnr-qlb_sched |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 28 min 22 s on the CI machine, and 30 min 23 s on the 8-core build machine with nothing else running (227 min of processor time): 76 and 86 top-level cases passed, 0 failed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived (529 s), and every other target passed | .ci/run |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 29 min 57 s on the 8-core build machine with nothing else running, on this tree: 76 and 100 top-level cases passed, 0 failed, and latency_leading_skipped failed as listed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived (559 s), and every other target passed. The CI machine took 28 min 22 s for the tree before the feed handler's release review | .ci/run |
 
 ## Formal proofs
 
@@ -382,5 +382,5 @@ says whether it misses one of the customer's requirements.
 | The order-table unit test does not see where a build starts after a clear ended the one before | no | The test checks that a build passes the set indices in cyclic order from one start and the CAM groups in ascending order, and that a build which runs to its end leaves the next build the same start. A build ended by a clear or removal stops at a point that is not seen from outside, so the next build may start at any set index. |
 | The walk cases cannot see the add queue's depth | no | The slide walk cases aim at the rebuild add queue from the ports, and only walk_clear_queued is built to clear its book while the queue is full. Nothing at the ports shows the depth, so the full and empty queue and its epoch drops are checked directly by `make unit-ot_addq`. |
 | Interface rules the top-level host cannot drive | no | The host model writes all four byte lanes with address and data together and never backpressures a response, and the model has no cycles. Write strobes, split address and data, `o_irq`'s value, and a count or IRQ source meeting its clear are therefore tested by `make unit-ingress_cfg` and the `cfg_count` proof, and counter saturation and GUARD = 0 by the `cfg_count` and `guard` proofs only. SLIDE_STATUS bits 16 and 23:20 are not followed by the model and are masked in every read. A level with more than 65,535 orders or a quantity of 2^48 or more has no test. |
-| make mutants | no | With one job a core both tables ran in 529 s in `.ci/run` beside the other targets (1,178 s with 4 jobs before). The unit builds take most of each mutant's 19 to 155 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
+| make mutants | no | With one job a core both tables ran in 559 s in `.ci/run` beside the other targets (1,178 s with 4 jobs before). The unit builds take most of each mutant's 19 to 155 s. `slide_started_reset` is waived, because the reset value of `started_r` never reaches an output (eqy proved 374 of 375 partitions and fails on `started_r` itself). `slide_older_row` and `pick_prefix_or` are caught at full size only, because two books cannot show them. |
 | Some cover points use fixed windows | no | A running refresh is a dispatch of the book's current stamp within 8 cycles, and a dispatch is in flight for 12 cycles. `ot_fwd_resolve` is reached only by random and slide traffic, and `ot_double_delete` recognizes a delete of one of the last eight removed orders only. See "Test plan" in the testbench note. |
