@@ -201,11 +201,11 @@ module qlb_fh_tb_cover
 
   // HOST PORT
   // Followed from the AXI4-Lite handshakes alone, by word address
-  localparam logic [9:0] WORD_CTRL = 10'h002;
-  localparam logic [9:0] WORD_EVENT_SEQ_LO = 10'h00C;
-  localparam logic [9:0] WORD_EVENT_SEQ_HI = 10'h00D;
-  localparam logic [9:0] WORD_IRQ_STATUS = 10'h018;
-  localparam logic [9:0] WORD_IRQ_ENABLE = 10'h019;
+  localparam logic [9:0] WORD_CTRL = qlb_fh_tb_pkg::REG_CTRL[11:2];
+  localparam logic [9:0] WORD_EVENT_SEQ_LO = qlb_fh_tb_pkg::REG_EVENT_SEQ_LO[11:2];
+  localparam logic [9:0] WORD_EVENT_SEQ_HI = qlb_fh_tb_pkg::REG_EVENT_SEQ_HI[11:2];
+  localparam logic [9:0] WORD_IRQ_STATUS = qlb_fh_tb_pkg::REG_IRQ_STATUS[11:2];
+  localparam logic [9:0] WORD_IRQ_ENABLE = qlb_fh_tb_pkg::REG_IRQ_ENABLE[11:2];
   localparam int IRQ_TAIL = 4;  // cycles o_irq is watched after a clear's response
 
   function automatic bit mapped(logic [9:0] word);

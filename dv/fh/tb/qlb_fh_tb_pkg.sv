@@ -14,6 +14,8 @@ package qlb_fh_tb_pkg;
   // REGISTERS
   localparam logic [11:0] REG_CTRL = 12'h008;
   localparam logic [11:0] REG_SESSION_HI = 12'h014;
+  localparam logic [11:0] REG_EVENT_SEQ_LO = 12'h030;
+  localparam logic [11:0] REG_EVENT_SEQ_HI = 12'h034;
   localparam logic [11:0] REG_ARB_WAIT = 12'h038;
   localparam logic [11:0] REG_REQ_TIMEOUT = 12'h03C;
   localparam logic [11:0] REG_REQ_RETRIES = 12'h040;
@@ -223,36 +225,37 @@ package qlb_fh_tb_pkg;
     fail($sformatf("%s line %0d, %s: %s", file, line, why, text), 1'b1);
   endfunction
 
-  // A read's expected value: hex, two hex values as a|b, or - to only complete
-  function automatic bit read_value(string word, output bit check, output logic [31:0] value,
-                                    output bit either, output logic [31:0] other);
-    logic  [127:0] wide;
-    int            split_at;
-    string         first;
-    string         second;
-    check  = 1'b0;
-    either = 1'b0;
-    value  = '0;
-    other  = '0;
-    if (word == "-") return 1'b1;
+  // One hex value, or two as a|b
+  function automatic bit hex_pair(string word, int width, output logic [127:0] value,
+                                  output bit either, output logic [127:0] other);
+    int split_at;
+    value    = '0;
+    other    = '0;
     split_at = -1;
     for (int i = 0; i < word.len(); i++) begin
       if (word[i] == "|") split_at = i;
     end
-    check = 1'b1;
-    if (split_at < 0) begin
-      if (!hex(word, 32, wide)) return 1'b0;
-      value = wide[31:0];
-      return 1'b1;
-    end
-    either = 1'b1;
-    first  = word.substr(0, split_at - 1);
-    second = word.substr(split_at + 1, word.len() - 1);
-    if (split_at == 0 || split_at == word.len() - 1 || !hex(first, 32, wide)) return 1'b0;
-    value = wide[31:0];
-    if (!hex(second, 32, wide)) return 1'b0;
-    other = wide[31:0];
-    return 1'b1;
+    either = split_at >= 0;
+    if (!either) return hex(word, width, value);
+    if (!hex(word.substr(0, split_at - 1), width, value)) return 1'b0;
+    return hex(word.substr(split_at + 1, word.len() - 1), width, other);
+  endfunction
+
+  // A read's expected value: hex, two hex values as a|b, or - to only complete
+  function automatic bit read_value(string word, output bit check, output logic [31:0] value,
+                                    output bit either, output logic [31:0] other);
+    logic [127:0] first;
+    logic [127:0] second;
+    bit           ok;
+    check  = word != "-";
+    either = 1'b0;
+    value  = '0;
+    other  = '0;
+    if (!check) return 1'b1;
+    ok    = hex_pair(word, 32, first, either, second);
+    value = first[31:0];
+    other = second[31:0];
+    return ok;
   endfunction
 
   // STIMULUS FILE
@@ -409,38 +412,27 @@ package qlb_fh_tb_pkg;
 
   // EXPECTED FILE
   function automatic void exp_record(string file, int line, string text);
-    string            words    [$];
+    string            words   [$];
     logic     [ 63:0] number;
     logic     [127:0] wide;
     event_t           beat;
     request_t         request;
     read_t            read;
+    logic     [127:0] other;
     bit               ok;
-    int               split_at;
 
     split(text, words);
     ok = 1'b1;
     case (words[0])
       "V": begin
-        ok = words.size() == 4 && hex(words[1], 128, wide);
-        beat.tdata = wide;
-        ok = ok && hex(words[2], 100, wide);
-        beat.tuser = wide[99:0];
-        split_at = -1;
-        if (ok) begin
-          for (int i = 0; i < words[3].len(); i++) if (words[3][i] == "|") split_at = i;
-        end
-        beat.either  = split_at > 0;
-        beat.new_tid = '0;
-        if (beat.either) begin
-          ok = ok && hex(words[3].substr(split_at + 1, words[3].len() - 1), 2, wide);
-          beat.new_tid = wide[1:0];
-          ok = ok && hex(words[3].substr(0, split_at - 1), 2, wide);
-        end else begin
-          ok = ok && hex(words[3], 2, wide);
-        end
-        beat.tid  = wide[1:0];
-        beat.line = line;
+        ok           = words.size() == 4 && hex(words[1], 128, wide);
+        beat.tdata   = wide;
+        ok           = ok && hex(words[2], 100, wide);
+        beat.tuser   = wide[99:0];
+        ok           = ok && hex_pair(words[3], 2, wide, beat.either, other);
+        beat.tid     = wide[1:0];
+        beat.new_tid = other[1:0];
+        beat.line    = line;
         if (ok && after) events_after.push_back(beat);
         else if (ok) events_before.push_back(beat);
       end
