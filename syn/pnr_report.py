@@ -31,6 +31,7 @@ def signoff(path, required):
     text = read(path)
     figures = {}
     timing = {}
+    ports = {}
     unrouted = []
     for line in text.splitlines():
         words = line.split()
@@ -39,6 +40,11 @@ def signoff(path, required):
         if words[0] == "timing" and len(words) == 7:
             corner, check = words[1], words[2]
             timing[(corner, check)] = (float(words[4]), float(words[6]))
+        elif words[0] == "ports" and len(words) == 7 and words[3] == "inputs" and words[5] == "outputs":
+            corner, check = words[1], words[2]
+            if "none" in (words[4], words[6]):
+                raise ReportError(f"{path} has no timed {check} path at the ports at {corner}: {line}")
+            ports[(corner, check)] = (float(words[4]), float(words[6]))
         elif words[0] == "unrouted" and len(words) == 2:
             unrouted.append(words[1])
         elif len(words) == 2:
@@ -57,7 +63,9 @@ def signoff(path, required):
         for check in ("setup", "hold"):
             if (corner, check) not in timing:
                 raise ReportError(f"{path} has no {check} timing at {corner}")
-    return figures, timing, corners, unrouted
+            if (corner, check) not in ports:
+                raise ReportError(f"{path} has no {check} timing at the ports at {corner}")
+    return figures, timing, ports, corners, unrouted
 
 
 def drc_count(reports, logs):
@@ -127,7 +135,7 @@ def main():
     args = parser.parse_args()
 
     try:
-        figures, timing, corners, unrouted = signoff(args.reports / "6_signoff.rpt", args.corners)
+        figures, timing, ports, corners, unrouted = signoff(args.reports / "6_signoff.rpt", args.corners)
         drc = drc_count(args.reports, args.logs)
         stages = stage_times(args.logs)
         rams = ram_table(args.reports, args.ram_after) if args.ram else {}
@@ -167,6 +175,12 @@ def main():
     for corner in corners:
         print(f"{corner:<8}{timing[(corner, 'setup')][0]:>12.1f}{timing[(corner, 'hold')][0]:>12.1f}")
 
+    print(f"{'corner':<8}{'check':<8}{'from inputs':>12}{'to outputs':>12}")
+    for corner in corners:
+        for check in ("setup", "hold"):
+            inputs, outputs = ports[(corner, check)]
+            print(f"{corner:<8}{check:<8}{inputs:>12.1f}{outputs:>12.1f}")
+
     # RUN TIME
     print("== STAGES")
     for stage, seconds, peak in stages:
@@ -202,6 +216,8 @@ def main():
             worst, tns = timing[(corner, check)]
             if worst < 0 or tns < 0:
                 failures.append(f"{check} slack {worst:.1f} ps at {corner}")
+            if min(ports[(corner, check)]) < 0:
+                failures.append(f"{check} slack {min(ports[(corner, check)]):.1f} ps at the ports at {corner}")
     if failures:
         print("pnr: FAILED, " + ", ".join(failures))
         return 1

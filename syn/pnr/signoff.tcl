@@ -11,6 +11,27 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# TIMING AT THE PORTS
+# Worst slack of paths that start at an input port or end at an output port,
+# which are the unit boundaries of a unit run. A side with no timed path is
+# written as "none", which the report refuses.
+set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup max hold min} {
+    set slacks {}
+    foreach {side ports} [list from $inputs to [all_outputs]] {
+      set paths [find_timing_paths -$side $ports -path_delay $min_max -corner $corner \
+                   -group_path_count 1 -sort_by_slack]
+      if {[llength $paths] == 0} {
+        lappend slacks none
+      } else {
+        lappend slacks [format "%.1f" [get_property [lindex $paths 0] slack]]
+      }
+    }
+    puts $out [format "ports %s %s inputs %s outputs %s" $corner $check {*}$slacks]
+  }
+}
+
 # CELLS AND AREA
 # Fillers, tap cells and other physical-only masters are left out of the cell
 # count and the utilization.
