@@ -27,6 +27,12 @@ export MACRO_PLACE_HALO = 4 2
 # repaired with 20 ps to spare.
 export HOLD_SLACK_MARGIN = 20
 
+# PORT HOLD REPAIR
+# See cts_repair.tcl
+export SKIP_CTS_REPAIR_TIMING  = 1
+export POST_CTS_TCL            = $(SYN_DIR)/pnr/cts_repair.tcl
+export PNR_HOLD_BUFFER_PERCENT = 60
+
 # SIGNOFF FIGURES
 # The flow's own reports merge the corners, so a hook after its final report
 # writes timing per corner, cell and net counts into 6_signoff.rpt.
