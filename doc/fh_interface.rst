@@ -341,10 +341,13 @@ A write of SESSION_HI or of ``CTRL.RESYNC`` resyncs the block:
   baseline keeps it, and keeps the floor only while no SESSION_HI write came
   after that baseline.
 
-A reset of the feed handler alone restarts its event sequence at EVENT_BASE,
-which ``qlb_top`` would take as old events. A reset of the feed handler must
-therefore be followed by ``qlb_top``'s ``CTRL.RESYNC`` of the feed set in FEED,
-before ``CTRL.ENABLE`` is set again.
+A reset of the feed handler alone loses every packet and event it held and
+restarts its event sequence at EVENT_BASE. Before ``CTRL.ENABLE`` is set again,
+EVENT_BASE must be written above the sequence that ``qlb_top`` expects next on
+the feed (any value far above the last sequence seen at ``qlb_top``'s level
+port serves), and ``qlb_top``'s feed is not resynced. ``qlb_top`` then counts
+one gap and marks the feed's books stale. A resync of ``qlb_top``'s feed would
+make the first event a new baseline, so the loss would never be counted.
 
 Registers
 ---------
@@ -459,9 +462,11 @@ keeps the reader queue full                    each of them, and those that wait
                                                count saturates and the further skips are
                                                dropped, although GAPS_LOST and RESYNCS count
                                                them all
-a reset of the feed handler alone              the event sequence restarts at EVENT_BASE, so
-                                               ``qlb_top`` must resync the feed before the feed
-                                               handler is enabled again
+a reset of the feed handler alone              what it held is lost, so EVENT_BASE must be
+                                               written above the sequence that ``qlb_top``
+                                               expects next before the feed handler is enabled
+                                               again, and ``qlb_top`` then counts one gap (see
+                                               Resync and reset)
 a gap on both lines at once                    confirmed at once, without ARB_WAIT
 host counter clear and a count in one cycle    the counter reads 0
 host IRQ clear and a new source in one cycle   the bit stays set

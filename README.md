@@ -271,9 +271,11 @@ nothing else of `qlb_top`.
 The arbitration and recovery rules were model-checked in Murphi before their
 RTL was written (`make model`, described in `formal/murphi/README.rst`). Its
 three counterexamples changed the interface note and are directed tests. A
-reset of the feed handler alone restarts its event sequence, so it must be
-followed by `qlb_top`'s resync of the feed (the interface note, Resync and
-reset).
+reset of the feed handler alone loses what it held and restarts its event
+sequence at EVENT_BASE, so before it is enabled again EVENT_BASE is written
+above the sequence that `qlb_top` expects next on the feed, and `qlb_top`'s feed
+is not resynced. `qlb_top` then counts one gap and marks the feed's books stale
+(the feed handler's interface note, Resync and reset).
 
 This is release 1.0 of the feed handler, and its VERSION register reads
 0x00010000. Its proofs, coverage and deliberate test bugs run in CI with
