@@ -8,9 +8,9 @@ more. The host configures the block through AXI4-Lite. This note fixes what is
 seen at those ports, in enough detail to build a reference model from it.
 
 All sizes below are the full-size build. The small build used by the formal
-proofs has 2 books, 64 ticks in leaf words of 8, 16 order entries with a
-4-entry CAM, and 8 strikes in blocks of 4. Port formats do not change with the
-build.
+proofs has 2 books, 64 ticks in leaf words of 8, with window bases and slide
+shifts in multiples of 8, 16 order entries with a 4-entry CAM, and 8 strikes in
+blocks of 4. Port formats do not change with the build.
 
 Clock and reset
 ---------------
@@ -120,7 +120,8 @@ Each event is handled in three steps, in this order.
    sequence equals the expected one is accepted. A higher sequence is a gap. It
    is counted (GAP), marks every book bound to the feed stale, and the event is
    accepted. A lower sequence (old or duplicate) is counted (OLD) and dropped.
-   An accepted event sets the expected sequence to its own plus one.
+   An accepted event sets the expected sequence to its own plus one, modulo
+   2^64.
 3. Subscription and book update. An accepted event whose (feed, instrument) is
    bound to a book acts on that book. An unbound one is counted (UNSUB) and
    dropped.
@@ -190,7 +191,8 @@ Ladder and window
 
 Each book has a window of 4,096 ticks, ``[base, base + 4096)``, with ``base`` a
 multiple of 64 set when the instrument is added. A price inside the window maps
-to level ``price mod 4096``. An order whose price lies outside the window is
+to level ``price mod 4096``. A window that reaches past 2^32 - 1 does not wrap
+to price 0. An order whose price lies outside the window is
 kept in the order table but changes no level and gives no level record. A level
 holds the sum of the quantities of its live orders (49 bits) and their number
 (17 bits), which cannot overflow with the table and CAM full.
@@ -235,7 +237,8 @@ background while events continue.
   beats of their own, one record each, after the slide's command beat and in
   any order with the book's event beats. Their TUSER holds the newest accepted
   sequence of the book's feed when the level was folded, the book and the feed,
-  with best bid, best ask and flags 0.
+  with best bid, best ask and flags 0. A level folded with sequence F can count
+  in the bests of slot F's beats, or first in later ones.
 * The completion record carries the new window base as its price and side 0.
   A level that the build touched but that ends empty still gives a snapshot
   with quantity 0 and 0 orders. A side with nothing to fold gives none.
@@ -392,7 +395,9 @@ the active bank. A RESYNC that sets the feed's sequence back, or a book bound
 again to another feed, can give a strike a stamp at or below its last one.
 
 A refresh starts in the cycle after the scheduler applies the slot token that
-brings its new ln S, command or stale clear. When it starts with the delta unit
+brings its new ln S, command or stale clear, which is 22 cycles after that
+event's beat is accepted in the small build if the beat is issued into the
+book pipeline in the next cycle. When it starts with the delta unit
 idle (every delta credit back in the scheduler) and no sched command queued,
 and the host pushes no command and writes no parameter until the strike is
 dispatched, a strike that is dirty at the start is dispatched within 9 cycles
@@ -488,14 +493,14 @@ the slot of the first accepted event of its feed that was taken after the push
 and whose sequence is at least the command's (any such event, if immediate),
 just before that event. A push is refused with SLVERR when the FIFO is full or
 when a named command's sequence is not above that of the last named command
-pushed for its feed since reset.
+queued for its feed since reset.
 
 ==============  ====  =====================================================  =================
 Command         Kind  Effect                                                 Refused when
 ==============  ====  =====================================================  =================
 add instrument  0     bind (feed, instrument) to the book, window base from  book bound, or the
                       BCMD_BASE with the low 6 bits taken as 0, book empty,  pair bound (BOUND)
-                      not stale
+                      not stale, generation and active bank kept
 remove          1     unbind the book, book empty, not stale                 book not bound to
 instrument                                                                   the feed (UNBOUND)
 slide           2     move the book's window by BCMD_SHIFT ticks (see        see Window slides
@@ -533,7 +538,7 @@ sequence, or pushes the command at least 40 cycles after that event's beat
 while the outputs are not backpressured. One sched command is applied per
 accepted event, so commands that name one sequence are applied in the slots of
 consecutive events. A push is refused with SLVERR when the FIFO is full or
-when a named command's sequence is below that of the last named command pushed
+when a named command's sequence is below that of the last named command queued
 for its feed.
 
 =============  ====  =====================================================  =================
@@ -574,10 +579,11 @@ All registers are 32 bits. Addresses are byte addresses of words, and
 AWADDR[1:0] and ARADDR[1:0] are ignored. The port has no AWPROT or ARPROT.
 Reads of unmapped addresses return 0 and writes to them or to read-only
 registers are ignored, both with OKAY. Byte lanes whose write strobe is low are
-ignored, on write-only registers too. Reserved bits and write-only registers
-read as 0. The block takes one write and one read at a time, and the write
-address and data may arrive in either order. Only BCMD_PUSH, SCMD_PUSH and
-PRM_WRITE can be answered with SLVERR (see Commands and Parameter writes).
+ignored, on write-only registers too, where such a lane counts as 0. Reserved
+bits and write-only registers read as 0. The block takes one write and one read
+at a time, and the write address and data may arrive in either order. Only
+BCMD_PUSH, SCMD_PUSH and PRM_WRITE can be answered with SLVERR (see Commands
+and Parameter writes).
 Reads are always answered with OKAY.
 
 The reset column gives the value read right after reset in the full-size build.
@@ -639,7 +645,9 @@ Offset     Name              Access  Reset       Fields
 =========  ================  ======  ==========  =================================================
 
 PRM_STATE bits [7:4] and [8] are defined only while bit [1] is set. Books past
-those of the build read as 0 in BOOK_STATE and BOOK_CNT.
+those of the build read as 0 in BOOK_STATE and BOOK_CNT. The feed field of
+BOOK_STATE holds the feed of the book's last binding while it is unbound, 0
+after reset.
 
 Counters are 32 bits, saturate at 0xFFFFFFFF and clear on CTRL.COUNTER_CLEAR.
 CTRL bits are pulses. RESYNC makes the first beat of the feed that is taken at
@@ -652,7 +660,7 @@ the ladder has decided it.
 =====  ============  ================================================
 Bit    IRQ source    Set when
 =====  ============  ================================================
-0      STALE         a book's stale flag is set
+0      STALE         a book's stale flag goes from 0 to 1
 1      GAP           a sequence gap is counted
 2      OLD           an old or duplicate sequence is counted
 3      UNSUB         an unbound instrument is counted
@@ -683,6 +691,10 @@ the next                                       quantity 0 and 0 orders
 book command and event in one slot             the command is applied first, and its beat
                                                comes before the event beat
 clear-book and an in-flight add of the book    the add lands before the clear
+slide command while the book's previous slide  SLIDE_BUSY unless the previous slide's completion
+completes                                      record was made before the slide is decided. A
+                                               slide pushed after that record has left the
+                                               level port is never refused as SLIDE_BUSY
 new ln S during a refresh                      the refresh restarts at the new value, and every
                                                strike of the chain that is dirty for it is
                                                computed again
@@ -691,7 +703,8 @@ of its book                                    a strike waiting for the older st
                                                with the newer one
 sched command and mid change in one slot       one refresh, the event's stamp
 strike added in the slot of a mid change       computed with that mid, emitted
-strike removed with a result in flight         the result is dropped
+strike removed with a result in flight         a result still in its lane is dropped, and a beat
+                                               already in the delta FIFO leaves
 host parameter write and a computation         the write waits until the computation has read
 reading the same strike and bank               its parameters, so no result mixes two writes
 host parameter write and a sched command in    the write is checked against the chains and
