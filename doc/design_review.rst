@@ -349,8 +349,9 @@ top-level cases of ``dv/tests/cases/fh``, and ``make unit-fh_arb`` and
      - high
      - A resync is a lost gap. The range up to the new baseline is counted,
        the event sequence keeps running and skips one number, and EVENT_BASE
-       loads at reset only. A reset of the feed handler is paired with a
-       resync of the feed in ``qlb_top``.
+       takes effect only until the first packet after reset. After a reset of
+       the feed handler alone, EVENT_BASE is written above the sequence that
+       ``qlb_top`` expects next, so ``qlb_top`` counts the loss as a gap.
      - make fh-test (fh2_resync_gap, session_change), make unit-fh_arb
        (fh2_3, fh2_plain_4), make fh-sys
    * - A leads B by 2,000 cycles at full line rate and loses one packet. A

@@ -316,7 +316,9 @@ until the next reset. EVENT_SEQ reads the sequence that the next event will
 carry.
 
 From the last beat of an in-order packet on an idle block to the first event's
-``TVALID`` at most 16 cycles pass.
+``TVALID`` at most 16 cycles pass when the packet's first message is a book
+message. Messages skipped ahead of it add about a cycle each (see the README's
+known issues).
 
 Resync and reset
 ----------------
