@@ -141,17 +141,31 @@ Line                                             Meaning
 
 Every received delta must match a ``V`` line, its stamp must be above the
 previous stamp of its strike, and its call must differ from the previous call
-emitted by the strike unless the delta matches an ``M`` line. A stamp that has
-any ``M`` line is exact: the deltas received with that stamp must be exactly
-its ``M`` lines, no more and no fewer. The model writes ``M`` lines only for
+emitted by the strike unless the delta matches an ``M`` line. Every ``M`` line
+has a ``V`` line, which names its book. A stamp is exact for each book that
+has an ``M`` line with it: the deltas of that book received with the stamp
+must be exactly its ``M`` lines, no more and no fewer. Another book can take
+the same stamp when a fold brings its mid back (see below). The model writes ``M`` lines only for
 refreshes that cannot be restarted, because the next mid change of the book
 comes after the refresh has ended. At the end every ``F`` must hold.
 
-A waiting side takes the book's mid away, and the mid returns in a later slot
-of the book with that slot's stamp. While a side of a sliding book may wait,
-and in the first slot of the book after that, the model therefore writes ``V``
-lines for every slot of the book at the book's current mid, and it writes no
-``M`` lines for the book until the outputs have settled after that slot.
+A waiting side takes the book's mid away. The mid returns either in a later
+slot of the book, with that slot's stamp, or when a fold or the completion
+ends the wait between slots. The book's new bests then reach the mid unit as a
+slot's would, and the refresh carries the sequence of that snapshot or
+completion beat, which is the newest accepted sequence of the book's feed. While
+a side of a sliding book may wait, and in the first slot of the book after
+that, the model therefore writes ``V`` lines at the book's current mid for
+every slot of the book and for every other accepted event of its feed.
+
+The model applies the fold update when the case waits for the completion
+record, the latest point at which the wait can end. A refresh of a book that
+may wait stays pending until then. When no event of the book's feed was
+accepted after the book's last slot, the fold's stamp is that slot's
+sequence, however early the fold came. A case can then ask for the book's
+deltas to be known from the completion on (refresh_fold_mid does), and the
+refresh becomes exact and the book gets its ``F`` lines. In every other case
+the book stays unknown until its next slot, which gives no ``M`` lines.
 
 Expected error file (``CASE.err``)
 ----------------------------------
@@ -668,6 +682,25 @@ cycles in which a stalled consumer held every delta credit (stress_trickle),
 the level checker judged the T line of a slide that completed before a later Z
 line against the last segment (stress_reset), and ``$sscanf`` clamped the
 decimal sequences at 2^63 - 1 (stress_seq_top).
+
+Port fault cases
+----------------
+
+The cases of ``dv/model/gen_port_cases.py`` check rules of the interface note at
+the ports of the full-size build, with both outputs always ready.
+
+====================  ===========================================================
+Case                  Content
+====================  ===========================================================
+refresh_fold_mid      book 0 (base 24,576) with 32 strikes near 57,344 half ticks,
+                      sigma*sqrt(T) = 0.01 and c = 0. The ask moves above the
+                      window, so the book has no mid. An immediate slide of +64
+                      builds the ask side, which holds no live level and waits
+                      until it folds the old ask. No event of book 0 follows
+                      for 3,000 cycles. Every strike must emit its delta for the
+                      mid 57,357 (``M`` and ``F`` lines), with the stamp of the
+                      slide's slot.
+====================  ===========================================================
 
 Deliberate test bugs
 --------------------

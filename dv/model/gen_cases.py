@@ -2232,6 +2232,7 @@ def main():
         sys.exit(f'gen_cases.py writes the full-size cases, and QLB_SIZE is {QLB_SIZE}')
 
     import gen_cover_cases
+    import gen_port_cases
     import gen_quiet_cases
     import gen_release_cases
     import gen_review_cases
@@ -2241,7 +2242,7 @@ def main():
     import gen_walk_cases
     makers = CASES + gen_slide_cases.SLIDE_CASES + gen_soak_cases.SOAK_CASES + gen_cover_cases.COVER_CASES
     makers += gen_walk_cases.WALK_CASES + gen_quiet_cases.QUIET_CASES + gen_release_cases.RELEASE_CASES
-    makers += gen_stress_cases.STRESS_CASES + gen_review_cases.REVIEW_CASES
+    makers += gen_stress_cases.STRESS_CASES + gen_review_cases.REVIEW_CASES + gen_port_cases.PORT_CASES
     # Cases are independent and seeded on their own, so they are built in parallel
     with multiprocessing.Pool() as pool:
         for line in pool.imap(build, makers):

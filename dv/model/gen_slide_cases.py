@@ -14,6 +14,8 @@ class SlideCase(Case):
         super().__init__(name, **files)
         self.holding = set()  # books whose deltas may be held by a waiting side
         self.held = set()  # books held since the last settle
+        self.returned = set()  # holding books whose mid the fold update has brought back
+        self.passed = set()  # holding books with an event of their feed after their last slot
         self.running = []  # slides with a SLIDE line and no end yet
         self.slot_vlines = 0
         self.errors = {}  # (mid, strike, parameters, source) -> (call, error)
@@ -45,26 +47,52 @@ class SlideCase(Case):
             self.history(slide)
             self.running.remove(slide)
 
-        for book in {int(text.split()[1]) for text in beats}:
+        slot_books = {int(text.split()[1]) for text in beats}
+        feed = kw.get('feed', 0)
+        if model.last_seq[feed] == seq:
+            for book in sorted(self.holding - self.returned - slot_books):
+                if model.books[book].feed == feed:
+                    self.fold_stamp(book, seq)
+        for book in slot_books:
             self.hold(book, seq)
         return seq
+
+    # A fold that ends a wait between slots brings the mid back with the newest accepted sequence
+    # of the feed, which can be any event of the feed, so each one may carry the book's deltas.
+    # The stamp of the book's refresh is then unknown.
+    def fold_stamp(self, book, seq):
+        self.allow(book, seq)
+        self.passed.add(book)
+        if book in self.pending:
+            self.pending[book]['exact'] = False
 
     # A waiting side takes the mid away, and the mid comes back in a later slot of the book with
     # that slot's stamp, so every such slot may carry the deltas of the book's current mid.
     def hold(self, book, seq):
         state = self.model.books[book]
         waiting = state.slide is not None and state.slide.waiting(self.model.books)
+        self.passed.discard(book)
         if not waiting and book not in self.holding:
             return
         if waiting:
             self.holding.add(book)
         else:
             self.holding.discard(book)
+            if book in self.returned:
+                self.returned.discard(book)
+                record = self.pending.get(book)
+                if record is not None and record.get('stamp') == seq:
+                    record['exact'] = False
         self.held.add(book)
         self.known[book] = False
+        self.allow(book, seq, self.vlines[self.slot_vlines:])
+
+    def allow(self, book, seq, slot_vlines=()):
+        """V lines for every strike of the book's chain at its current mid with this stamp."""
+        state = self.model.books[book]
         if not state.computing() or not state.chain:
             return
-        present = {(v['stamp'], v['strike']) for v in self.vlines[self.slot_vlines:]}
+        present = {(v['stamp'], v['strike']) for v in slot_vlines}
         for k in sorted(state.chain):
             if (seq, k) in present:
                 continue
@@ -80,11 +108,14 @@ class SlideCase(Case):
             self.chained.add(k)
 
     # Once the outputs are quiet after the last slot that could hold, the book's refreshed
-    # deltas are those of its current mid again.
+    # deltas are those of its current mid again. The refresh of a book that may still wait is
+    # decided only when its mid comes back, so it stays pending through the settle.
     def settle(self):
+        waiting = {book: self.pending.pop(book) for book in self.holding - self.returned if book in self.pending}
         super().settle()
+        self.pending.update(waiting)
         for book in list(self.held):
-            if book in self.holding:
+            if book in self.holding and book not in self.returned:
                 self.known[book] = False
             else:
                 self.known[book] = self.model.books[book].computing()
@@ -102,7 +133,7 @@ class SlideCase(Case):
         return self.host.slide(feed, book, self.next_tag() if tag is None else tag, shift,
                                seq=self.next_seq[feed] if seq is None else seq)
 
-    def wait_slide(self, book, limit=SLIDE_LIMIT):
+    def wait_slide(self, book, limit=SLIDE_LIMIT, known=False):
         slide = self.model.books[book].slide
         assert slide is not None, f'{self.name}: book {book} has no slide to wait for'
         self.line(f'T {slide.feed} {slide.seq} {limit}')
@@ -110,6 +141,23 @@ class SlideCase(Case):
         self.model.complete_slide(book)
         self.running.remove(slide)
         self.history(slide)
+        if book in self.holding:
+            self.fold_return(book, known)
+
+    # The model applies the fold update of a waiting book when the case has waited for the
+    # completion record, the latest point at which the wait can end. Its stamp is the newest
+    # sequence of the feed, so the deltas are known only when no event of the feed came between
+    # the book's last slot and the fold. A case that asks for it with known then expects them
+    # and the book's final deltas, and otherwise the book stays unknown until its next slot. The
+    # model's slots take the folded levels at once, so it has computed these values already, and
+    # the update emits nothing further.
+    def fold_return(self, book, known):
+        for record in self.model.fold_update(book, held=True):
+            assert not record['emitted'], f'{self.name}: fold update of book {book} emits'
+            self.allow(book, record['stamp'], [v for v in self.vlines if v['stamp'] == record['stamp']])
+        if known and book not in self.passed:
+            self.returned.add(book)
+            self.settled = False
 
     def report(self, addr, limit, name):
         self.line(f'G {addr:x} {limit} {name}')

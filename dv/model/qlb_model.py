@@ -290,6 +290,7 @@ class Model:
         self.slide_cnt = 0
         self.guard = GUARD_RESET
         self.seq_now = 0
+        self.last_seq = [None] * NUM_FEEDS  # newest accepted sequence per feed
 
     # COUNTERS AND IRQ
 
@@ -565,6 +566,7 @@ class Model:
                 if book.bound and book.feed == feed:
                     self.set_stale(b)
         self.expected[feed] = (seq + 1) & MASK64
+        self.last_seq[feed] = seq
 
         target = None
         records = None
@@ -609,6 +611,17 @@ class Model:
             if book.computing() and (new_spot or b in marked_books) and book.chain:
                 refreshes.append(self.refresh(b, seq))
         return beats, refreshes, active, removed
+
+    def fold_update(self, index, held):
+        """Bests that a fold or a completion changed outside a slot reach the mid unit as a slot's
+        would. The refresh takes the newest accepted sequence of the book's feed as its stamp,
+        applies no command and counts nothing. held says the book showed no mid before."""
+        book = self.books[index]
+        was_computing, old_mid = book.computing() and not held, book.mid
+        self.update_mid(book)
+        if book.computing() and book.chain and (not was_computing or book.mid != old_mid):
+            return [self.refresh(index, self.last_seq[book.feed])]
+        return []
 
     def update_mid(self, book):
         bid, ask = book.best(BID), book.best(ASK)

@@ -305,6 +305,25 @@ def test_clear_ends_a_slide():
     assert beats[0][12] == ST_OK
 
 
+def test_fold_update_takes_the_newest_sequence():
+    model = bound_model()
+    prm = encode(2000.0, 0.2, 1.0, 0.0)
+    model.strikes[0].prm = [prm, prm]
+    model.strikes[0].window = [window(prm), window(prm)]
+    model.block_owner[0] = 0
+    model.add_strike(0, 0)
+    model.event(0, ADD, BID, 0x42, 1, 1, 999, 5)
+    first = model.event(0, ADD, ASK, 0x42, 2, 2, 1001, 5)[1]
+    assert [r['stamp'] for r in first] == [2] and first[0]['emitted'] == [0]
+
+    # an unbound event moves the feed's sequence on, and only a held mid comes back
+    model.event(0, ADD, BID, 0x99, 3, 3, 1, 1)
+    assert model.fold_update(0, held=False) == []
+    again = model.fold_update(0, held=True)
+    assert [r['stamp'] for r in again] == [3] and again[0]['emitted'] == []
+    assert again[0]['values'] == first[0]['values'] and again[0]['mid'] == 2000
+
+
 if __name__ == '__main__':
     tests = [(name, f) for name, f in sorted(globals().items()) if name.startswith('test_')]
     for name, test in tests:

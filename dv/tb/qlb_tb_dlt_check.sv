@@ -166,9 +166,12 @@ module qlb_tb_dlt_check
         "M": begin
           count = $sscanf(text, "M %d %d", stamp, strike);
           if (count == 2 && !qlb_tb_pkg::field_u64(text, 1, stamp)) count = 0;
+          // A fold can stamp one book's refresh with the sequence of another book's exact
+          // refresh, so a stamp is exact for the book of its M lines only.
+          if (count == 2 && !v_value.exists(key3(seg, stamp, strike))) count = 0;
           if (count == 2) begin
             m_line[key3(seg, stamp, strike)] = 1'b1;
-            exact[key2(seg, stamp)] = 1'b1;
+            exact[key3(seg, stamp, int'(v_value[key3(seg, stamp, strike)].book))] = 1'b1;
             m_list.push_back('{seg, stamp, strike, 0, line});
           end
         end
@@ -266,7 +269,7 @@ module qlb_tb_dlt_check
       qlb_tb_pkg::mismatch($sformatf("delta value, %s line %0d", file_name, v_line[key]), stim,
                            format_v(stamp, v_value[key], strike), seen);
     end
-    if (exact.exists(key2(segment, stamp)) && !is_m) begin
+    if (exact.exists(key3(segment, stamp, int'(value.book))) && !is_m) begin
       qlb_tb_pkg::mismatch("delta of an exact stamp without an M line", stim,
                            "only the M lines of this stamp", seen);
     end
