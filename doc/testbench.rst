@@ -689,6 +689,13 @@ Port fault cases
 The cases of ``dv/model/gen_port_cases.py`` check rules of the interface note at
 the ports of the full-size build, with both outputs always ready.
 
+The latency cases count each feed's sequences from f · 2^32 + 1, as the soak
+cases do. Their ``L`` lines bound the first delta of the named stamps by the
+requirement's 40 cycles, whatever the chain, and the checker prints the
+measured figure as ``figure first_delta``. The bound on the last delta is 170
+cycles for a chain of up to 256 strikes and 40 + 512 for the 1,024-strike
+chain.
+
 ====================  ===========================================================
 Case                  Content
 ====================  ===========================================================
@@ -700,6 +707,12 @@ refresh_fold_mid      book 0 (base 24,576) with 32 strikes near 57,344 half tick
                       for 3,000 cycles. Every strike must emit its delta for the
                       mid 57,357 (``M`` and ``F`` lines), with the stamp of the
                       slide's slot.
+latency_rail_blocks   book 15 on feed 3 with 192 strikes and book 14 on feed 2
+                      with 1,024, each with every strike but the last two at a
+                      rail (K at 4 mids and a quarter of a mid, sigma*sqrt(T) =
+                      0.05), so every block's window union holds ln S and no
+                      strike ahead of the last two is dirty. Three bid moves per
+                      book, each exact and bounded by an ``L`` line.
 ====================  ===========================================================
 
 Deliberate test bugs
@@ -1329,7 +1342,8 @@ Trace
        170 cycles
      - L lines in deltas, restarts, dr5_rail_jump, dr6_swap_with_mid,
        dr9_last_block, swap_midrefresh, review_block_skip, review_gap_stale,
-       unbalanced_chain, the soak cases and release_full_chain
+       unbalanced_chain, the soak cases, release_full_chain and
+       latency_rail_blocks (clean strikes ahead of the dirty ones)
    * - Use case 2: no backpressure at one event every 2 cycles
      - S lines in random_books, dr1_named_commands, reconfig_load, mid_sweep,
        full_random, full_sequential, the slide and soak cases, and

@@ -1,11 +1,16 @@
 import random
 
-from gen_cases import SETTLE, bind, chain, read_book_registers, unsub_filler
+from gen_cases import SETTLE, Case, bind, chain, read_book_registers, unsub_filler
 from gen_slide_cases import SlideCase, slide_registers
 from host import encode
-from qlb_model import ASK, BID, NUM_TICKS
+from qlb_model import ASK, BID, BLOCK_STRIKES, NUM_TICKS
 
 FOLD_QUIET = 3000  # cycles without an event of the book after the slide's slot
+
+
+def own_ranges(case):
+    """Feed f counts from f * 2^32 + 1, because the delta checker keys stamps and latency by sequence."""
+    case.next_seq = [(feed << 32) + 1 for feed in range(4)]
 
 
 def flat_source(strike, vol):
@@ -57,4 +62,60 @@ def case_refresh_fold_mid():
     return case
 
 
-PORT_CASES = [case_refresh_fold_mid]
+# LATENCY
+
+def rail_pair(mid, k, vol):
+    """A strike at a rail for mids near mid: K at 4 mid for even k, a quarter of mid for odd k."""
+    return flat_source(mid * 4 if k % 2 == 0 else mid / 4, vol)
+
+
+def rail_chain(case, feed, book, strikes, centre):
+    """A chain whose last two strikes are near the money and the rest at a rail, every block's
+    window union holding ln S."""
+    sources = {k: rail_pair(2 * centre, k, 0.05) for k in strikes[:-2]}
+    sources.update({k: flat_source(2 * centre * (1 + 0.002 * (k % 2)), 0.05) for k in strikes[-2:]})
+    chain(case, feed, book, sources, unsub_filler(case, feed))
+    state = case.model.books[book]
+    spot = state.ln_s
+    for block in {k // BLOCK_STRIKES for k in strikes}:
+        members = [k for k in strikes if k // BLOCK_STRIKES == block]
+        windows = [case.model.strikes[k].window[state.bank] for k in members]
+        assert min(w[0] for w in windows) <= spot <= max(w[1] for w in windows), f'block {block} union'
+
+
+def rail_moves(case, feed, book, instr, centre, strikes, last):
+    bid = centre - 1
+    for price in (centre - 4, centre - 2, centre - 5):
+        case.note(f'book {book} bid {bid} to {price}, {len(strikes)} strikes')
+        case.modify(instr, 1, price, 5, feed=feed, latency=(40, last))
+        bid = price
+        record = case.pending[book]
+        assert record['exact'] and sorted(record['emitted']) == strikes[-2:], record['emitted']
+        assert all(not (w[0] <= case.model.books[book].ln_s <= w[1])
+                   for w in (case.model.strikes[k].window[0] for k in strikes[:-2]))
+        case.idle(SETTLE)
+
+
+def case_latency_rail_blocks():
+    case = Case('latency_rail_blocks')
+    own_ranges(case)
+    short, long = 0xF15, 0xE14
+    bind(case, [(3, 15, short, 8192), (2, 14, long, 16384)])
+    for instr, feed, centre in ((short, 3, 10240), (long, 2, 18432)):
+        case.add(instr, BID, 1, centre - 1, 5, feed=feed)
+        case.add(instr, ASK, 2, centre + 1, 5, feed=feed)
+    case.quiet()
+
+    first = list(range(12 * BLOCK_STRIKES))
+    second = list(range(len(first), len(first) + 1024))
+    rail_chain(case, 3, 15, first, 10240)
+    case.idle(SETTLE)
+    rail_moves(case, 3, 15, short, 10240, first, 170)
+
+    rail_chain(case, 2, 14, second, 18432)
+    case.idle(SETTLE)
+    rail_moves(case, 2, 14, long, 18432, second, 40 + 512)
+    return case
+
+
+PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks]
