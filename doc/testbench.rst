@@ -713,6 +713,12 @@ latency_rail_blocks   book 15 on feed 3 with 192 strikes and book 14 on feed 2
                       0.05), so every block's window union holds ln S and no
                       strike ahead of the last two is dirty. Three bid moves per
                       book, each exact and bounded by an ``L`` line.
+latency_shared_lanes  book 0 with 256 strikes and book 1 with 32, sigma*sqrt(T)
+                      from 0.02 to 0.06. A move of book 0's bid by 8 ticks
+                      refreshes its whole chain, and book 1's bid moves 0 to 78
+                      cycles later (ten spacings, ``L`` line on book 1). Then
+                      book 2 (64 strikes) moves its mid in each of 160 slots,
+                      and book 1 moves at three points inside that run.
 ====================  ===========================================================
 
 Deliberate test bugs
@@ -1342,8 +1348,9 @@ Trace
        170 cycles
      - L lines in deltas, restarts, dr5_rail_jump, dr6_swap_with_mid,
        dr9_last_block, swap_midrefresh, review_block_skip, review_gap_stale,
-       unbalanced_chain, the soak cases, release_full_chain and
-       latency_rail_blocks (clean strikes ahead of the dirty ones)
+       unbalanced_chain, the soak cases, release_full_chain,
+       latency_rail_blocks (clean strikes ahead of the dirty ones) and
+       latency_shared_lanes (another book's refresh in the lanes)
    * - Use case 2: no backpressure at one event every 2 cycles
      - S lines in random_books, dr1_named_commands, reconfig_load, mid_sweep,
        full_random, full_sequential, the slide and soak cases, and

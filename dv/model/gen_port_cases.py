@@ -1,3 +1,4 @@
+import math
 import random
 
 from gen_cases import SETTLE, Case, bind, chain, read_book_registers, unsub_filler
@@ -118,4 +119,59 @@ def case_latency_rail_blocks():
     return case
 
 
-PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks]
+def near_chain(rng, strikes, centre, vol_range):
+    return {k: flat_source(centre * math.exp(rng.uniform(-0.5, 0.5) * vol_range[1]), rng.uniform(*vol_range))
+            for k in strikes}
+
+
+def case_latency_shared_lanes():
+    case = Case('latency_shared_lanes')
+    own_ranges(case)
+    rng = random.Random(7478)
+    model = case.model
+    books = [(0, 0, 0xA00, 8192), (1, 1, 0xA01, 8192), (2, 2, 0xA02, 8192)]
+    centre = 10240
+    bind(case, books)
+    for feed, book, instr, _ in books:
+        case.add(instr, BID, 1, centre - 10, 5, feed=feed)
+        case.add(instr, ASK, 2, centre + 10, 5, feed=feed)
+    case.quiet()
+    wide = list(range(256))
+    narrow = list(range(256, 288))
+    busy = list(range(288, 352))
+    chain(case, 0, 0, near_chain(rng, wide, 2 * centre, (0.02, 0.06)), unsub_filler(case, 0))
+    chain(case, 1, 1, near_chain(rng, narrow, 2 * centre, (0.02, 0.06)), unsub_filler(case, 1))
+    chain(case, 2, 2, near_chain(rng, busy, 2 * centre, (0.02, 0.06)), unsub_filler(case, 2))
+    case.idle(SETTLE)
+
+    def every_strike(book, strikes):
+        record = case.pending[book]
+        assert record['exact'] and sorted(record['emitted']) == strikes, f'{case.name}: book {book} refresh'
+
+    case.note('book 1 moves while the whole chain of book 0 refreshes')
+    step = 0
+    for gap in (0, 6, 20, 40, 78, 1, 3, 10, 30, 60):
+        step += 1
+        wide_bid = centre - 10 + (8 if step % 2 else 0)
+        narrow_bid = centre - 10 + (4 if step % 2 else 0)
+        case.modify(0xA00, 1, wide_bid, 5, feed=0)
+        every_strike(0, wide)
+        case.modify(0xA01, 1, narrow_bid, 5, feed=1, gap=gap, latency=(40, 170))
+        every_strike(1, narrow)
+        case.idle(SETTLE)
+
+    case.note('book 1 moves while book 2 moves its mid in every slot')
+    for start in (3, 40, 101):
+        step += 1
+        for n in range(160):
+            case.modify(0xA02, 1, centre - 10 + (n % 2) * 3, 5, feed=2, gap=1)
+            if n == start:
+                case.modify(0xA01, 1, centre - 10 + (4 if step % 2 else 0), 5, feed=1, gap=1,
+                            latency=(40, 170))
+                every_strike(1, narrow)
+        case.idle(SETTLE)
+    assert model.books[2].mid == 2 * centre + 3
+    return case
+
+
+PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks, case_latency_shared_lanes]
