@@ -719,7 +719,16 @@ latency_shared_lanes  book 0 with 256 strikes and book 1 with 32, sigma*sqrt(T)
                       cycles later (ten spacings, ``L`` line on book 1). Then
                       book 2 (64 strikes) moves its mid in each of 160 slots,
                       and book 1 moves at three points inside that run.
+fold_full_level       65,536 asks of quantity 1 with IDs 0 to 65,535, 5 ticks
+                      above the window of book 0, are folded by a slide of +64
+                      into one snapshot of 65,536 lots and 65,536 orders. After a
+                      clear-book, 65,537 asks of 2^32 - 1 are folded likewise, a
+                      level of more than 2^48 lots. Two executes, a delete, a
+                      resize, an add and a move away and back follow each fold.
 ====================  ===========================================================
+
+fold_full_level sends 131,095 events at one every 2 cycles, so it is among the
+longest cases and is listed in ``dv/tests/long_cases.txt``.
 
 Deliberate test bugs
 --------------------
@@ -1266,10 +1275,8 @@ Trace
    * - Opening: 64-bit order ID, instrument, side, 32-bit price, 32-bit
        quantity and 64-bit feed sequence
      - release_fields, mid_sweep (prices near 2^32). Sequences of 2^63 and
-       above are in release_sequence_top. The 17th bit of a level's order count and bit 48 of its
-       quantity have no top-level test, because they need more than 65,536
-       orders at one level, about 131,000 cycles of events, which is over the
-       case budget.
+       above are in release_sequence_top. The 17th bit of a level's order
+       count and bit 48 of its quantity are in fold_full_level.
    * - Opening: price-level and delta updates on two ports, each carrying the
        feed sequence that caused it
      - every case, because the level file and the V lines give the sequence of
@@ -1298,7 +1305,7 @@ Trace
    * - The units, qlb_ladder: circular ladder, aggregate quantity and order
        count per level
      - every case's level records, review_best_cancel, release_fields (sums
-       above 2^32)
+       above 2^32), fold_full_level (65,537 orders and more than 2^48 lots)
    * - The units, qlb_ladder: same-level forwarding
      - forwarding, cover_forwarding (points ``ld_fwd_distance1`` to ``3``)
    * - The units, qlb_ladder: window-slide scrubber
@@ -1413,4 +1420,3 @@ These interface rules have no top-level test:
   proof of ``make formal`` proves the 256 on qlb_ladder_guard.
 * SLIDE_STATUS bits 16 and 23:20, which the model does not follow, so every
   read masks them.
-* A level with more than 65,535 orders or a quantity of 2^48 or more.

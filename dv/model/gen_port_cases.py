@@ -4,9 +4,10 @@ import random
 from gen_cases import SETTLE, Case, bind, chain, read_book_registers, unsub_filler
 from gen_slide_cases import SlideCase, slide_registers
 from host import encode
-from qlb_model import ASK, BID, BLOCK_STRIKES, NUM_TICKS
+from qlb_model import ASK, BID, BLOCK_STRIKES, BOOK_FULL, NUM_TICKS, REC_LEVEL
 
 FOLD_QUIET = 3000  # cycles without an event of the book after the slide's slot
+MAX_QTY = (1 << 32) - 1
 
 
 def own_ranges(case):
@@ -174,4 +175,62 @@ def case_latency_shared_lanes():
     return case
 
 
-PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks, case_latency_shared_lanes]
+# FOLD OF A FULL LEVEL
+
+def full_level(case, instr, count, qty):
+    """count asks of quantity qty with IDs from 0 just above the window, folded by a slide of 64."""
+    model = case.model
+    book = model.books[0]
+    above = book.base + NUM_TICKS + 5
+    inside = book.base + 2048
+    case.note(f'{count} asks of {qty} at {above}')
+    for order_id in range(count):
+        case.add(instr, ASK, order_id, above, qty)
+    case.add(instr, BID, count, inside, 5)
+    case.add(instr, ASK, count + 1, inside + 2, 5)
+    assert book.depth[ASK][above] == [count * qty, count] and not model.book_cnt[0][BOOK_FULL]
+    case.idle(SETTLE)
+
+    case.note(f'slide up 64, the fold takes {count} orders and {count * qty} lots')
+    case.host.slide(0, 0, case.next_tag(), 64)
+    case.add(instr, BID, count + 2, inside - 1, 5)
+    slide = book.slide
+    assert slide is not None and slide.built[ASK] and slide.lo <= above < slide.hi
+    case.wait_slide(0)
+    case.quiet()
+    history = slide.history[(ASK, above)]
+    assert history[-1][1:] == (count * qty, count), history
+
+    case.note('events on the folded level')
+    case.execute(instr, 1, 1)
+    case.execute(instr, 2, qty)
+    case.delete(instr, 3)
+    case.modify(instr, 4, above, qty // 2 + 1)
+    case.add(instr, ASK, count + 3, above, 7)
+    case.modify(instr, 5, above + 1, qty)
+    case.modify(instr, 5, above, qty)
+    case.quiet()
+    records = [b for b in case.lvl[-8:] if b.split()[6] == str(REC_LEVEL)]
+    assert len(records) == 7 and book.levels[ASK][above][1] == count - (3 if qty == 1 else 2) + 1
+    slide_registers(case, [0])
+    read_book_registers(case, [0], [0])
+    return history[-1][1:]
+
+
+def case_fold_full_level():
+    case = SlideCase('fold_full_level')
+    a = 0x2F0
+    bind(case, [(0, 0, a, 8192)])
+    unsub_filler(case, 0)()
+    case.quiet()
+    full_level(case, a, 1 << 16, 1)
+
+    # The table takes 65,568 orders of one book, so the level above 2^48 lots comes after a clear.
+    case.clear(a)
+    case.quiet()
+    qty, count = full_level(case, a, (1 << 16) + 1, MAX_QTY)
+    assert qty >= 1 << 48 and count >= 1 << 16
+    return case
+
+
+PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks, case_latency_shared_lanes, case_fold_full_level]
