@@ -141,17 +141,31 @@ Line                                             Meaning
 
 Every received delta must match a ``V`` line, its stamp must be above the
 previous stamp of its strike, and its call must differ from the previous call
-emitted by the strike unless the delta matches an ``M`` line. A stamp that has
-any ``M`` line is exact: the deltas received with that stamp must be exactly
-its ``M`` lines, no more and no fewer. The model writes ``M`` lines only for
+emitted by the strike unless the delta matches an ``M`` line. Every ``M`` line
+has a ``V`` line, which names its book. A stamp is exact for each book that
+has an ``M`` line with it: the deltas of that book received with the stamp
+must be exactly its ``M`` lines, no more and no fewer. Another book can take
+the same stamp when a fold brings its mid back (see below). The model writes ``M`` lines only for
 refreshes that cannot be restarted, because the next mid change of the book
 comes after the refresh has ended. At the end every ``F`` must hold.
 
-A waiting side takes the book's mid away, and the mid returns in a later slot
-of the book with that slot's stamp. While a side of a sliding book may wait,
-and in the first slot of the book after that, the model therefore writes ``V``
-lines for every slot of the book at the book's current mid, and it writes no
-``M`` lines for the book until the outputs have settled after that slot.
+A waiting side takes the book's mid away. The mid returns either in a later
+slot of the book, with that slot's stamp, or when a fold or the completion
+ends the wait between slots. The book's new bests then reach the mid unit as a
+slot's would, and the refresh carries the sequence of that snapshot or
+completion beat, which is the newest accepted sequence of the book's feed. While
+a side of a sliding book may wait, and in the first slot of the book after
+that, the model therefore writes ``V`` lines at the book's current mid for
+every slot of the book and for every other accepted event of its feed.
+
+The model applies the fold update when the case waits for the completion
+record, the latest point at which the wait can end. A refresh of a book that
+may wait stays pending until then. When no event of the book's feed was
+accepted after the book's last slot, the fold's stamp is that slot's
+sequence, however early the fold came. A case can then ask for the book's
+deltas to be known from the completion on (refresh_fold_mid does), and the
+refresh becomes exact and the book gets its ``F`` lines. In every other case
+the book stays unknown until its next slot, which gives no ``M`` lines.
 
 Expected error file (``CASE.err``)
 ----------------------------------
@@ -668,6 +682,53 @@ cycles in which a stalled consumer held every delta credit (stress_trickle),
 the level checker judged the T line of a slide that completed before a later Z
 line against the last segment (stress_reset), and ``$sscanf`` clamped the
 decimal sequences at 2^63 - 1 (stress_seq_top).
+
+Port fault cases
+----------------
+
+The cases of ``dv/model/gen_port_cases.py`` check rules of the interface note at
+the ports of the full-size build, with both outputs always ready.
+
+The latency cases count each feed's sequences from f · 2^32 + 1, as the soak
+cases do. Their ``L`` lines bound the first delta of the named stamps by the
+requirement's 40 cycles, whatever the chain, and the checker prints the
+measured figure as ``figure first_delta``. The bound on the last delta is 170
+cycles for a chain of up to 256 strikes and 40 + 512 for the 1,024-strike
+chain.
+
+====================  ===========================================================
+Case                  Content
+====================  ===========================================================
+refresh_fold_mid      book 0 (base 24,576) with 32 strikes near 57,344 half ticks,
+                      sigma*sqrt(T) = 0.01 and c = 0. The ask moves above the
+                      window, so the book has no mid. An immediate slide of +64
+                      builds the ask side, which holds no live level and waits
+                      until it folds the old ask. No event of book 0 follows
+                      for 3,000 cycles. Every strike must emit its delta for the
+                      mid 57,357 (``M`` and ``F`` lines), with the stamp of the
+                      slide's slot.
+latency_rail_blocks   book 15 on feed 3 with 192 strikes and book 14 on feed 2
+                      with 1,024, each with every strike but the last two at a
+                      rail (K at 4 mids and a quarter of a mid, sigma*sqrt(T) =
+                      0.05), so every block's window union holds ln S and no
+                      strike ahead of the last two is dirty. Three bid moves per
+                      book, each exact and bounded by an ``L`` line.
+latency_shared_lanes  book 0 with 256 strikes and book 1 with 32, sigma*sqrt(T)
+                      from 0.02 to 0.06. A move of book 0's bid by 8 ticks
+                      refreshes its whole chain, and book 1's bid moves 0 to 78
+                      cycles later (ten spacings, ``L`` line on book 1). Then
+                      book 2 (64 strikes) moves its mid in each of 160 slots,
+                      and book 1 moves at three points inside that run.
+fold_full_level       65,536 asks of quantity 1 with IDs 0 to 65,535, 5 ticks
+                      above the window of book 0, are folded by a slide of +64
+                      into one snapshot of 65,536 lots and 65,536 orders. After a
+                      clear-book, 65,537 asks of 2^32 - 1 are folded likewise, a
+                      level of more than 2^48 lots. Two executes, a delete, a
+                      resize, an add and a move away and back follow each fold.
+====================  ===========================================================
+
+fold_full_level sends 131,095 events at one every 2 cycles, so it is among the
+longest cases and is listed in ``dv/tests/long_cases.txt``.
 
 Deliberate test bugs
 --------------------
@@ -1214,10 +1275,8 @@ Trace
    * - Opening: 64-bit order ID, instrument, side, 32-bit price, 32-bit
        quantity and 64-bit feed sequence
      - release_fields, mid_sweep (prices near 2^32). Sequences of 2^63 and
-       above are in release_sequence_top. The 17th bit of a level's order count and bit 48 of its
-       quantity have no top-level test, because they need more than 65,536
-       orders at one level, about 131,000 cycles of events, which is over the
-       case budget.
+       above are in release_sequence_top. The 17th bit of a level's order
+       count and bit 48 of its quantity are in fold_full_level.
    * - Opening: price-level and delta updates on two ports, each carrying the
        feed sequence that caused it
      - every case, because the level file and the V lines give the sequence of
@@ -1246,7 +1305,7 @@ Trace
    * - The units, qlb_ladder: circular ladder, aggregate quantity and order
        count per level
      - every case's level records, review_best_cancel, release_fields (sums
-       above 2^32)
+       above 2^32), fold_full_level (65,537 orders and more than 2^48 lots)
    * - The units, qlb_ladder: same-level forwarding
      - forwarding, cover_forwarding (points ``ld_fwd_distance1`` to ``3``)
    * - The units, qlb_ladder: window-slide scrubber
@@ -1296,7 +1355,9 @@ Trace
        170 cycles
      - L lines in deltas, restarts, dr5_rail_jump, dr6_swap_with_mid,
        dr9_last_block, swap_midrefresh, review_block_skip, review_gap_stale,
-       unbalanced_chain, the soak cases and release_full_chain
+       unbalanced_chain, the soak cases, release_full_chain,
+       latency_rail_blocks (clean strikes ahead of the dirty ones) and
+       latency_shared_lanes (another book's refresh in the lanes)
    * - Use case 2: no backpressure at one event every 2 cycles
      - S lines in random_books, dr1_named_commands, reconfig_load, mid_sweep,
        full_random, full_sequential, the slide and soak cases, and
@@ -1359,4 +1420,3 @@ These interface rules have no top-level test:
   proof of ``make formal`` proves the 256 on qlb_ladder_guard.
 * SLIDE_STATUS bits 16 and 23:20, which the model does not follow, so every
   read masks them.
-* A level with more than 65,535 orders or a quantity of 2^48 or more.
