@@ -348,9 +348,10 @@ package qlb_pkg;
     price_t    bid;
     logic      ask_valid;
     price_t    ask;
-    logic      clr_valid;   // a command emptied clr_book
+    logic      clr_valid;   // clr_book has no mid after the slot, emptied or waiting
     book_t     clr_book;
     book_vec_t stale;
+    logic      bests_only;  // bests update outside a slot, applies no command
   } book_token_t;
 
   // SLOT TOKEN: MID LOG TO SCHED
@@ -367,6 +368,7 @@ package qlb_pkg;
     logic      clr_valid;
     book_t     clr_book;
     book_vec_t stale;
+    logic      bests_only;
   } mid_token_t;
 
   // DISPATCH: SCHED TO DELTA

@@ -222,7 +222,7 @@ module qlb_best
   price_t                          slide_base_r;
   tick_t                           slide_ticks_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_meta_t                      commit_meta;  // feed, sequence and beat are not needed here
+  slot_meta_t                      commit_meta;  // sequence and beat are not needed here
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign commit_meta = stage3_r.meta;
@@ -295,21 +295,33 @@ module qlb_best
   // Stage 4 reads the committed state with the slot's second result bypassed
   // in, which is the book state after the whole slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_meta_t  out_meta;  // slide shift and command base are not reported
+  slot_meta_t                  out_meta;  // slide shift and command base are not reported
   /* verilator lint_on UNUSEDSIGNAL */
-  window_t     out_window;
-  book_t       event_book;
-  book_t       command_book;
-  lvl_user_t   event_user;
-  lvl_user_t   command_user;
-  beat_t       event_beat;
-  beat_t       command_beat;
-  book_token_t token_nxt;
+  window_t                     out_window;
+  book_t                       event_book;
+  book_t                       command_book;
+  lvl_user_t                   event_user;
+  lvl_user_t                   command_user;
+  beat_t                       event_beat;
+  beat_t                       command_beat;
+  logic                        command_waits;
+  logic                        own_event;  // the slot's event is of the command's book
+  logic                        slide_wait;
+  book_token_t                 token_nxt;
+  logic                        bests_go_r;  // a bests update takes this cycle
+  book_t                       token_book_r;  // book of this cycle's token
+  feed_t       [NUM_BOOKS-1:0] book_feed_r;
+  seq_t        [NUM_FEEDS-1:0] feed_seq_r;  // newest accepted sequence of each feed, in token order
 
-  assign out_meta     = stage4_r.meta;
-  assign out_window   = stage4_r.window;
-  assign event_book   = out_meta.book;
-  assign command_book = out_meta.bcmd.book;
+  assign out_meta      = stage4_r.meta;
+  assign out_window    = stage4_r.window;
+  assign event_book    = token_book_r;
+  assign command_book  = out_meta.bcmd.book;
+
+  // A slide carried by another book's event can leave its own book waiting
+  assign command_waits = out_window[SIDE_BID][command_book] || out_window[SIDE_ASK][command_book];
+  assign own_event     = out_meta.beat && (event_book == command_book);
+  assign slide_wait    = shifts_base(out_meta.bcmd) && command_waits && !own_event;
 
   always_comb begin
     event_user = book_user(
@@ -359,19 +371,138 @@ module qlb_best
     command_beat.record0.status = out_meta.bcmd.status;
 
     token_nxt                   = '0;
-    token_nxt.valid             = out_meta.valid;
-    token_nxt.feed              = out_meta.feed;
-    token_nxt.seq               = out_meta.seq;
-    token_nxt.seq_ok            = out_meta.seq_ok;
-    token_nxt.book_valid        = out_meta.beat;
+    token_nxt.valid             = out_meta.valid || bests_go_r;
     token_nxt.book              = event_book;
     token_nxt.bid_valid         = !event_user.flags[FLAG_BID_EMPTY];
     token_nxt.bid               = event_user.best_bid;
     token_nxt.ask_valid         = !event_user.flags[FLAG_ASK_EMPTY];
     token_nxt.ask               = event_user.best_ask;
-    token_nxt.clr_valid         = empties_book(out_meta.bcmd);
-    token_nxt.clr_book          = command_book;
     token_nxt.stale             = stale_r;
+    if (out_meta.valid) begin
+      token_nxt.feed       = out_meta.feed;
+      token_nxt.seq        = out_meta.seq;
+      token_nxt.seq_ok     = out_meta.seq_ok;
+      token_nxt.book_valid = out_meta.beat;
+      token_nxt.clr_valid  = empties_book(out_meta.bcmd) || slide_wait;
+      token_nxt.clr_book   = command_book;
+    end else begin
+      token_nxt.feed       = book_feed_r[event_book];
+      token_nxt.seq        = feed_seq_r[book_feed_r[event_book]];
+      token_nxt.seq_ok     = 1'b1;
+      token_nxt.book_valid = 1'b1;
+      token_nxt.bests_only = 1'b1;
+    end
+  end
+
+  // BESTS UPDATES
+  // Folds and window flag changes move a book's bests outside its slots. Such
+  // a book owes a token, which takes a cycle that has no slot token. A token or
+  // clear of the book carries the state of its own cycle and settles the debt.
+  //
+  // The update for the next cycle is picked a cycle ahead, from the search
+  // results and window flags that land then. It skips the book of this
+  // cycle's token and the books of the slot two cycles on, so tokens of one
+  // book never meet in the mid unit and no update sees half a slot.
+  book_vec_t       owed_r;
+  book_vec_t       owed_nxt;
+  book_vec_t       moving;  // bests that can move in the next cycle
+  book_vec_t       covered;  // books carried by this cycle's token
+  book_vec_t       excluded;
+  book_vec_t       candidates;
+  book_vec_t       grant;
+  book_t           grant_book;
+  logic            bests_go_nxt;
+  book_t           last_grant_r;
+  logic      [1:0] fold_valid_r;  // slide updates one and two cycles ago
+  book_t     [1:0] fold_book_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fold_valid_r <= '0;
+    end else begin
+      fold_valid_r <= {fold_valid_r[0], i_slide_occ.valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fold_book_r <= {fold_book_r[0], i_slide_occ.book};
+  end
+
+  always_comb begin
+    moving = '0;
+    if (fold_valid_r[1]) begin
+      moving[fold_book_r[1]] = 1'b1;
+    end
+    for (int book = 0; book < NUM_BOOKS; book++) begin
+      for (int side = 0; side < 2; side++) begin
+        if (stage3_r.window[side][book] != stage4_r.window[side][book]) begin
+          moving[book] = 1'b1;
+        end
+      end
+    end
+
+    covered = '0;
+    if (out_meta.valid && out_meta.beat) begin
+      covered[out_meta.book] = 1'b1;
+    end
+    if (out_meta.valid && (empties_book(out_meta.bcmd) || slide_wait)) begin
+      covered[command_book] = 1'b1;
+    end
+    if (bests_go_r) begin
+      covered[token_book_r] = 1'b1;
+    end
+    owed_nxt = (owed_r & ~covered) | moving;
+
+    excluded = covered;
+    if (stage2_r.meta.valid && stage2_r.meta.beat) begin
+      excluded[stage2_r.meta.book] = 1'b1;
+    end
+    if (stage2_r.meta.valid && stage2_r.meta.bcmd.valid) begin
+      excluded[stage2_r.meta.bcmd.book] = 1'b1;
+    end
+    candidates   = owed_nxt & ~excluded;
+    bests_go_nxt = !stage3_r.meta.valid && (candidates != '0);
+  end
+
+  // Round robin from the book after the last one served
+  always_comb begin
+    book_vec_t after_last;
+    book_vec_t pool;
+    for (int book = 0; book < NUM_BOOKS; book++) begin
+      after_last[book] = book > int'(last_grant_r);
+    end
+    pool       = ((candidates & after_last) != '0) ? (candidates & after_last) : candidates;
+    grant      = pool & (~pool + 1'b1);
+    grant_book = '0;
+    for (int book = 0; book < NUM_BOOKS; book++) begin
+      if (grant[book]) begin
+        grant_book = grant_book | book_t'(book);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r       <= '0;
+      bests_go_r   <= 1'b0;
+      token_book_r <= '0;
+      last_grant_r <= '0;
+      book_feed_r  <= '0;
+      feed_seq_r   <= '0;
+    end else begin
+      owed_r       <= owed_nxt;
+      bests_go_r   <= bests_go_nxt;
+      token_book_r <= stage3_r.meta.valid ? stage3_r.meta.book : grant_book;
+      if (bests_go_nxt) begin
+        last_grant_r <= grant_book;
+      end
+      if (commit_meta.valid && sets_base(commit_meta.bcmd)) begin
+        book_feed_r[commit_meta.bcmd.book] <= commit_meta.feed;
+      end
+      if (out_meta.valid && out_meta.seq_ok) begin
+        feed_seq_r[out_meta.feed] <= out_meta.seq;
+      end
+    end
   end
 
   // OUTPUT REGISTERS
@@ -644,6 +775,35 @@ module qlb_best
   a_token_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_token.valid |-> !$isunknown(o_token))
   else $error("qlb_best: token with unknown fields");
+  a_bests_free_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bests_go_r |-> !out_meta.valid)
+  else $error("qlb_best: bests update in a slot token cycle");
+  a_token_book :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_meta.valid |-> (token_book_r == out_meta.book))
+  else $error("qlb_best: token book out of step with stage 4");
+
+  // Each free cycle serves one owed book, and a book is skipped only while a
+  // token of its own, or a command of it, is at most two cycles away
+  localparam int OWED_LIMIT = 4 * NUM_BOOKS + 8;
+
+  logic [7:0] owed_age_r[NUM_BOOKS];
+
+  always_ff @(posedge i_clk) begin
+    for (int book = 0; book < NUM_BOOKS; book++) begin
+      if (!i_rst_n || !owed_r[book]) begin
+        owed_age_r[book] <= '0;
+      end else if (owed_age_r[book] != '1) begin
+        owed_age_r[book] <= owed_age_r[book] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar book = 0; book < NUM_BOOKS; book++) begin : g_owed_check
+    a_owed_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_age_r[book] <= 8'(OWED_LIMIT))
+    else $error("qlb_best: book %0d owes a bests update for too long", book);
+  end
 `endif
 
 endmodule

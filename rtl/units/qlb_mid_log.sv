@@ -32,6 +32,7 @@ module qlb_mid_log
     result.clr_valid  = token.clr_valid;
     result.clr_book   = token.clr_book;
     result.stale      = token.stale;
+    result.bests_only = token.bests_only;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -103,8 +104,8 @@ module qlb_mid_log
   end
 
   // STAGE 3: CHANGE CHECK AND TABLE ADDRESS
-  // Tokens are at least two cycles apart, so the next token reads the last
-  // mid one cycle after this stage writes it.
+  // Tokens can come in back-to-back cycles, but never two of one book, so a
+  // token reads the last mid of its book one cycle after this stage wrote it.
   logic             forget_prev;
   logic             changed;
   logic [SEG_W-1:0] segment;
@@ -238,9 +239,36 @@ module qlb_mid_log
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_token_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_token.valid |=> !i_token.valid)
-  else $error("qlb_mid_log: tokens closer than two cycles");
+  logic  last_book_valid_r;  // valid token with a book in the last cycle
+  logic  last_clr_valid_r;
+  book_t last_book_r;
+  book_t last_clr_book_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_book_valid_r <= 1'b0;
+      last_clr_valid_r  <= 1'b0;
+    end else begin
+      last_book_valid_r <= i_token.valid && i_token.book_valid;
+      last_clr_valid_r  <= i_token.valid && i_token.clr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    last_book_r     <= i_token.book;
+    last_clr_book_r <= i_token.clr_book;
+  end
+
+  a_token_books :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_token.valid && i_token.book_valid |->
+      !(last_book_valid_r && (last_book_r == i_token.book)) &&
+      !(last_clr_valid_r && (last_clr_book_r == i_token.book)))
+  else $error("qlb_mid_log: back-to-back tokens of one book");
+  a_slot_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_token.valid && !i_token.bests_only |=> !(i_token.valid && !i_token.bests_only))
+  else $error("qlb_mid_log: slot tokens closer than two cycles");
   a_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       norm_token_r.valid && norm_token_r.has_mid |-> norm_value_r[MID_W-1])

@@ -62,7 +62,10 @@ module qlb_sched
   // verilator lint_on UNUSEDSIGNAL
   block_t                        apply_block;
   cmd_status_e                   apply_status;
+  // verilator lint_off UNUSEDSIGNAL
+  // The bests-only mark is used up by the command pick
   mid_token_t                    token_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          op_valid;
   strike_op_t                    op;
   cmd_done_t                     done_r;
@@ -91,6 +94,10 @@ module qlb_sched
   dispatch_t                     dispatch_nxt;
   logic                          win_wr;
 
+  mid_token_t                    cmd_token;  // a bests update applies no command
+
+  assign cmd_token = i_token.bests_only ? '0 : i_token;
+
   qlb_sched_cmd u_cmd (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -98,7 +105,7 @@ module qlb_sched
       .i_scmd       (i_scmd),
       .o_scmd_accept(o_scmd_accept),
       .o_empty      (o_scmd_empty),
-      .i_token      (i_token),
+      .i_token      (cmd_token),
       .o_apply_valid(apply_valid),
       .o_apply      (apply)
   );

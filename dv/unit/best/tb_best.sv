@@ -26,6 +26,16 @@ module tb_best;
 
   typedef logic [1:0][NUM_BOOKS-1:0] window_t;
 
+  // Bests of one book as a token carries them
+  typedef struct packed {
+    logic   bid_valid;
+    price_t bid;
+    logic   ask_valid;
+    price_t ask;
+  } bests_t;
+
+  typedef bests_t [NUM_BOOKS-1:0] book_bests_t;
+
   typedef struct {
     slot_meta_t meta;
     window_t    window;
@@ -103,6 +113,26 @@ module tb_best;
   int late_empty_book = -1;
   side_e late_empty_side;
 
+  // BESTS UPDATES
+  // Window flags and bests as the model holds them, the bests of each slot
+  // (after the slot, and after the fold of its first cycle with the flags
+  // before it), and what the scheduler last heard of every book
+  bests_t raw_m[NUM_BOOKS];  // window flags not applied
+  window_t window_m;
+  book_bests_t slot_bests_queue[$];
+  book_bests_t early_bests_queue[$];
+  int bind_queue[$];  // book bound by the slot's command, else -1
+  feed_t bind_feed_queue[$];
+  book_bests_t bests_now;  // after the last slot token
+  feed_t book_feed_m[NUM_BOOKS];
+  seq_t feed_seq_m[NUM_FEEDS];
+  book_vec_t last_stale;
+  bit heard_mid[NUM_BOOKS];
+  longint unsigned heard_sum[NUM_BOOKS];
+  int bests_tokens = 0;
+  int cover_bests_early = 0;  // bests update holding the next slot's first fold
+  int cover_slide_wait = 0;  // slide of another book's slot that leaves it waiting
+
   logic [WIRE_BEAT_W-1:0] beat_queue[$];
   logic [WIRE_BEAT_W-1:0] fold_queue[$];  // fold beats, in snap order
   int beat_slide_book[$];  // book of an accepted slide's command beat, else -1
@@ -133,8 +163,18 @@ module tb_best;
     for (int book = 0; book < NUM_BOOKS; book++) begin
       base_m[book] = 0;
       clear_book(book);
+      refresh_raw(book);
+      book_feed_m[book] = '0;
+      heard_mid[book]   = 1'b0;
+      heard_sum[book]   = 0;
     end
-    stale_m = '0;
+    for (int feed = 0; feed < NUM_FEEDS; feed++) begin
+      feed_seq_m[feed] = '0;
+    end
+    stale_m    = '0;
+    last_stale = '0;
+    window_m   = '0;
+    bests_now  = flagged_bests('0);
   endfunction
 
   function automatic void clear_book(int book);
@@ -184,6 +224,36 @@ module tb_best;
     user.flags[FLAG_BID_WINDOW] = flags[SIDE_BID][book];
     user.flags[FLAG_ASK_WINDOW] = flags[SIDE_ASK][book];
     return user;
+  endfunction
+
+  function automatic void refresh_raw(int book);
+    int offset;
+    raw_m[book].bid_valid = model_best(book, SIDE_BID, offset);
+    raw_m[book].bid       = raw_m[book].bid_valid ? base_m[book] + 32'(offset) : '0;
+    raw_m[book].ask_valid = model_best(book, SIDE_ASK, offset);
+    raw_m[book].ask       = raw_m[book].ask_valid ? base_m[book] + 32'(offset) : '0;
+  endfunction
+
+  function automatic book_bests_t flagged_bests(window_t flags);
+    book_bests_t result;
+    for (int book = 0; book < NUM_BOOKS; book++) begin
+      result[book] = raw_m[book];
+      if (flags[SIDE_BID][book]) begin
+        result[book].bid_valid = 1'b0;
+        result[book].bid       = '0;
+      end
+      if (flags[SIDE_ASK][book]) begin
+        result[book].ask_valid = 1'b0;
+        result[book].ask       = '0;
+      end
+    end
+    return result;
+  endfunction
+
+  // The mid unit's rule: both sides, not crossed, sum at least 1
+  function automatic bit bests_mid(bests_t bests, output longint unsigned sum);
+    sum = longint'(bests.bid) + longint'(bests.ask);
+    return bests.bid_valid && bests.ask_valid && (bests.bid <= bests.ask) && (sum >= 1);
   endfunction
 
   function automatic lvl_rec_t model_level_record(lvl_upd_t level);
@@ -373,7 +443,11 @@ module tb_best;
     fold_req_t                     item;
     bit                            is_summary     [$];
     int                            summaries_sent;
+    window_t                       flags_before;
+    book_bests_t                   early;
+    bit                            slide_wait;
 
+    flags_before = window_m;
     m    = slot.meta;
     slid = 1'b0;
     leaving_leaf = 0;
@@ -450,12 +524,17 @@ module tb_best;
           summaries_sent++;
         end else begin
           apply_op(pending[index].book, pending[index].req, unused_level, slot.slide_occ[op]);
+          refresh_raw(pending[index].book);
           cover_fold++;
         end
         pending.delete(index);
         is_summary.delete(index);
         break;
       end
+
+      // A bests update in the cycle before this slot's token can hold the
+      // fold of its first cycle, under the flags of the slot before
+      if (op == 0) early = flagged_bests(flags_before);
     end
     late_empty_book = emptied_book;
     late_empty_side = emptied_side;
@@ -503,10 +582,22 @@ module tb_best;
     expected.bid        = user.best_bid;
     expected.ask_valid  = !user.flags[FLAG_ASK_EMPTY];
     expected.ask        = user.best_ask;
-    expected.clr_valid  = empties_command(m.bcmd);
-    expected.clr_book   = m.bcmd.book;
-    expected.stale      = stale_m;
+    slide_wait = slid && (slot.window[SIDE_BID][bcmd_book] || slot.window[SIDE_ASK][bcmd_book]) &&
+        !(m.beat && (book == bcmd_book));
+    if (slide_wait) cover_slide_wait++;
+    expected.clr_valid = empties_command(m.bcmd) || slide_wait;
+    expected.clr_book  = m.bcmd.book;
+    expected.stale     = stale_m;
     token_queue.push_back(expected);
+
+    refresh_raw(book);
+    if (m.bcmd.valid) refresh_raw(bcmd_book);
+    window_m = slot.window;
+    slot_bests_queue.push_back(flagged_bests(slot.window));
+    early_bests_queue.push_back(early);
+    bind_queue.push_back((m.bcmd.valid && m.bcmd.ok && (m.bcmd.kind == BCMD_ADD_INSTR)) ? bcmd_book
+                         : -1);
+    bind_feed_queue.push_back(m.feed);
   endfunction
 
   // STIMULUS HELPERS
@@ -603,6 +694,8 @@ module tb_best;
     slot_meta_t m;
     fold_req_t  folds        [$];
     fold_req_t  fold;
+    int         flag_side;
+    int         flag_book;
 
     book = ($urandom % 100 < 70) ? int'($urandom % 2) : int'($urandom % NUM_BOOKS);
     m    = event_meta(book);
@@ -696,14 +789,14 @@ module tb_best;
       folds.push_back(fold);
     end
 
-    slot.window = '0;
-    if (($urandom % 100) < 15) begin
-      for (int flag_side = 0; flag_side < 2; flag_side++) begin
-        for (int flag_book = 0; flag_book < NUM_BOOKS; flag_book++) begin
-          slot.window[flag_side][flag_book] = ($urandom % 100) < 25;
-        end
-      end
-    end
+    // Flags last until a slot changes them, and a slot changes those of one
+    // or two books, as the slide of its book or the active slide does
+    slot.window = window_m;
+    flag_side   = int'($urandom % 2);
+    flag_book   = int'($urandom % NUM_BOOKS);
+    if (($urandom % 100) < 12) slot.window[flag_side][book] = !slot.window[flag_side][book];
+    if (($urandom % 100) < 4) slot.window[flag_side][flag_book] = !slot.window[flag_side][flag_book];
+    if (($urandom % 100) < 4) slot.window = '0;
 
     if (m.clear) reqs.delete();
     if (!m.beat) reqs.delete();
@@ -822,9 +915,72 @@ module tb_best;
     end
   end
 
+  // The scheduler's view of a book: clear first, then the token's own book
+  function automatic void hear(book_token_t heard);
+    bests_t          bests;
+    longint unsigned sum;
+    if (heard.clr_valid) heard_mid[heard.clr_book] = 1'b0;
+    if (heard.book_valid && heard.seq_ok) begin
+      bests = '{heard.bid_valid, heard.bid, heard.ask_valid, heard.ask};
+      heard_mid[heard.book] = bests_mid(bests, sum);
+      heard_sum[heard.book] = sum;
+    end
+  endfunction
+
+  // A bests update carries the state after the last slot token, or with the
+  // next slot's first fold, and the newest sequence of its book's feed
+  task automatic check_bests_token();
+    bests_t got;
+    int     book;
+    bit     match;
+    book = int'(token.book);
+    got  = '{token.bid_valid, token.bid, token.ask_valid, token.ask};
+    bests_tokens++;
+    match = (got == bests_now[book]);
+    if (!match && (early_bests_queue.size() != 0) && (got == early_bests_queue[0][book])) begin
+      match = 1'b1;
+      cover_bests_early++;
+    end
+    if (!match || !token.seq_ok || !token.book_valid || token.clr_valid ||
+        (token.feed != book_feed_m[book]) || (token.seq != feed_seq_m[book_feed_m[book]]) ||
+        (token.stale != last_stale)) begin
+      failed++;
+      $display("FAIL cycle %0d: bests update of book %0d\n  got  %p\n  want %p, feed %0d seq %0d",
+               cycle, book, token, bests_now[book], book_feed_m[book],
+               feed_seq_m[book_feed_m[book]]);
+    end else begin
+      passed++;
+    end
+    hear(token);
+  endtask
+
+  // After a quiet spell the scheduler must hold every book's mid as it is now
+  task automatic settle_check(string where);
+    book_bests_t     want;
+    bit              has_mid;
+    longint unsigned sum;
+    idle_cycles(24);
+    want = flagged_bests(window_m);
+    for (int book = 0; book < NUM_BOOKS; book++) begin
+      has_mid = bests_mid(want[book], sum);
+      if ((has_mid != heard_mid[book]) || (has_mid && (sum != heard_sum[book]))) begin
+        failed++;
+        $display("FAIL cycle %0d, %s: book %0d left with mid %0d (%0d), now %0d (%0d)", cycle,
+                 where, book, heard_mid[book], heard_sum[book], has_mid, sum);
+      end else begin
+        passed++;
+      end
+    end
+  endtask
+
   task automatic check_token();
     book_token_t expected;
     longint      issued;
+    int          bound_book;
+    if (token.bests_only) begin
+      check_bests_token();
+      return;
+    end
     if (token_queue.size() == 0) begin
       failed++;
       $display("FAIL cycle %0d: unexpected token", cycle);
@@ -841,6 +997,14 @@ module tb_best;
     end else begin
       passed++;
     end
+    bests_now = slot_bests_queue.pop_front();
+    void'(early_bests_queue.pop_front());
+    bound_book = bind_queue.pop_front();
+    if (bound_book >= 0) book_feed_m[bound_book] = bind_feed_queue[0];
+    void'(bind_feed_queue.pop_front());
+    if (expected.seq_ok) feed_seq_m[expected.feed] = expected.seq;
+    last_stale = expected.stale;
+    hear(token);
   endtask
 
   // Fold beats may pass slot beats, so each kind is checked in its own order
@@ -1217,6 +1381,82 @@ module tb_best;
     expect_best(1, SIDE_ASK, NUM_TICKS + leaf + 2);
   endtask
 
+  // BESTS OUTSIDE SLOTS
+  // A fold, or a window flag change, with no slot of its book: the occupancy
+  // update first and the flags a cycle later, as the ladder sends them
+  task automatic drive_fold(int book, op_req_t req, bit with_fold, window_t flags);
+    lvl_upd_t unused_level;
+    occ_upd_t fold_occ;
+    fold_occ = '0;
+    if (with_fold) begin
+      apply_op(book, req, unused_level, fold_occ);
+      refresh_raw(book);
+    end
+    window_m  = flags;
+    bests_now = flagged_bests(flags);
+    @(posedge clk);
+    slide_occ <= fold_occ;
+    @(posedge clk);
+    slide_occ <= '0;
+    window    <= flags;
+  endtask
+
+  task automatic fold_return_cases();
+    bcmd_apply_t none;
+    op_req_t     no_ops  [$];
+    fold_req_t   no_folds[$];
+    window_t     flags;
+    int          leaf;
+    none = '0;
+    leaf = LEAF_BITS;
+    settle_check("before the fold cases");
+
+    // Book 0 loses its ask, and a slide leaves the ask side waiting
+    directed_slot(0, add_command(0, 32'(NUM_TICKS * 5)), 0, no_ops);
+    directed_slot(0, none, 0, {make_req(SIDE_BID, 3 * leaf + 5, OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, 3 * leaf + 7, OP_ADD)});
+    directed_slot(0, none, 0, {make_req(SIDE_ASK, 3 * leaf + 7, OP_DRAIN)});
+    flags = '0;
+    flags[SIDE_ASK][0] = 1'b1;
+    directed_slot_full(0, none, 0, {make_req(SIDE_BID, 3 * leaf + 1, OP_ADD)}, flags, no_folds,
+                       1'b1);
+    settle_check("ask side waiting");
+
+    // The fold of an ask ends the wait, and no slot of the book follows
+    drive_fold(0, make_req(SIDE_ASK, 4 * leaf + 2, OP_ADD), 1'b1, '0);
+    settle_check("fold ends the wait");
+
+    // Flags alone, as when a side's folds finish
+    flags = '0;
+    flags[SIDE_BID][0] = 1'b1;
+    drive_fold(0, make_req(SIDE_BID, 0, OP_QTY), 1'b0, flags);
+    settle_check("bid side waits");
+    drive_fold(0, make_req(SIDE_BID, 0, OP_QTY), 1'b0, '0);
+    settle_check("folds finished");
+
+    // A fold that lands just before the book's next slot
+    flags = '0;
+    flags[SIDE_ASK][0] = 1'b1;
+    directed_slot_full(0, none, 0, {make_req(SIDE_ASK, 4 * leaf + 2, OP_DRAIN)}, flags, no_folds,
+                       1'b1);
+    drive_fold(0, make_req(SIDE_ASK, 4 * leaf + 6, OP_ADD), 1'b1, '0);
+    directed_slot(0, none, 0, {make_req(SIDE_BID, 3 * leaf + 1, OP_QTY)});
+    settle_check("fold beside a slot");
+
+    // Slide of book 1 in a slot of book 0, which leaves book 1 waiting
+    directed_slot(1, add_command(1, 32'(NUM_TICKS * 6)), 0, no_ops);
+    directed_slot(1, none, 0, {make_req(SIDE_BID, 2 * leaf + 1, OP_ADD)});
+    directed_slot(1, none, 0, {make_req(SIDE_ASK, 3 * leaf, OP_ADD)});
+    settle_check("book 1 two-sided");
+    flags = '0;
+    flags[SIDE_BID][1] = 1'b1;
+    directed_slot_full(0, accepted_slide(1, leaf), 0, {make_req(SIDE_ASK, 4 * leaf + 6, OP_QTY)},
+                       flags, no_folds, 1'b1);
+    settle_check("slide of book 1 waits");
+    drive_fold(1, make_req(SIDE_BID, 2 * leaf + 4, OP_ADD), 1'b1, '0);
+    settle_check("book 1 back");
+  endtask
+
   // Fold beats fill the entries kept for them while slot beats fill theirs
   task automatic snap_cases();
     int waited;
@@ -1272,9 +1512,14 @@ module tb_best;
     @(posedge clk);
 
     directed_cases();
+    settle_check("directed cases");
     back_to_back_cases();
+    settle_check("back-to-back slots");
     slide_cases();
+    settle_check("slides");
+    fold_return_cases();
     snap_cases();
+    settle_check("snaps");
     snaps_on = 1'b1;
 
     for (int index = 0; index < num_slots; index++) begin
@@ -1289,9 +1534,11 @@ module tb_best;
       end
       random_slot(slot);
       run_slot(slot);
+      if ((index % 500) == 499) settle_check("random slots");
 
       // Reset in the middle of traffic, with the leaf RAMs holding old words
       if (index == num_slots / 2) begin
+        settle_check("before reset");
         idle_cycles(3);
         snaps_on = 1'b0;
         rst_n <= 1'b0;
@@ -1299,6 +1546,10 @@ module tb_best;
         beat_queue.delete();
         token_queue.delete();
         issue_cycles.delete();
+        slot_bests_queue.delete();
+        early_bests_queue.delete();
+        bind_queue.delete();
+        bind_feed_queue.delete();
         fold_queue.delete();
         beat_slide_book.delete();
         fold_book.delete();
@@ -1320,6 +1571,7 @@ module tb_best;
     ready_percent = 100;
     snaps_on      = 1'b0;
     idle_cycles(200);
+    settle_check("end of traffic");
     if (beat_queue.size() != 0 || token_queue.size() != 0 || fold_queue.size() != 0) begin
       failed++;
       $display("FAIL: %0d beats, %0d fold beats and %0d tokens never came out", beat_queue.size(),
@@ -1343,11 +1595,14 @@ module tb_best;
     $display("cover: %0d slot and %0d fold beats, snaps while stalled %0d, credits used up %0d",
              slot_beats_seen, fold_beats_seen, cover_snap_stalled, cover_credits_out);
     $display("cover: snaps behind their book's slide beat %0d", cover_snap_behind_slide);
+    $display("cover: bests updates %0d, with the next slot's fold %0d, slides left waiting %0d",
+             bests_tokens, cover_bests_early, cover_slide_wait);
     if ((cover_late_empty == 0) || (cover_refill_next == 0) || (cover_recovered == 0) ||
         (cover_snap_behind_slide == 0) ||
         (cover_locked == 0) || (cover_crossed == 0) || (cover_clear == 0) ||
         (cover_slide == 0) || (cover_slide_summary == 0) || (cover_window == 0) ||
-        (cover_fold == 0) || (cover_snap_stalled == 0) || (cover_credits_out == 0)) begin
+        (cover_fold == 0) || (cover_snap_stalled == 0) || (cover_credits_out == 0) ||
+        (bests_tokens == 0) || (cover_bests_early == 0) || (cover_slide_wait == 0)) begin
       failed++;
       $display("FAIL: a cover point was never reached");
     end
