@@ -383,6 +383,17 @@ dirty regardless of window: the whole chain for a swap or a clear, and the
 added strikes for an add. Nothing is computed for a stale book or a book
 without a mid. Its dirty strikes wait and are computed once it is neither.
 
+A fold or a slide's completion can change a book's bests, empty flags or
+window flags outside a slot of the book, and so can a slide applied in the slot
+of another book's event. The block then takes the book's new bests to the mid
+and the scheduler as a slot of the book would. Such a bests update applies no
+command, counts nothing and changes no register. A refresh that it brings
+carries as its stamp the newest accepted sequence of the book's feed when the
+update is made, which is the sequence in the TUSER of the snapshot or
+completion beat of that fold unless another event of the feed is accepted
+within a few cycles of it. A slot of the book that comes before the update has
+gone out carries the new bests instead, with its own stamp.
+
 A computed result is emitted if its call delta differs from the last one
 emitted for the strike, or if the strike has emitted nothing since it was
 added. A strike's emitted stamps strictly increase while its book stays bound
