@@ -15,7 +15,8 @@ module qlb_fv_delta_env
 );
 
   // TOKEN HISTORY
-  logic                      token_r;
+  logic                      token_r;  // a slot token in the last cycle
+  book_vec_t                 books_r;  // books of the last cycle's token
   book_vec_t                 stale_r;
   logic      [NUM_FEEDS-1:0] seq_seen_r;
   seq_t                      seq_last_r [NUM_FEEDS];
@@ -23,10 +24,18 @@ module qlb_fv_delta_env
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       token_r    <= 1'b0;
+      books_r    <= '0;
       stale_r    <= '0;
       seq_seen_r <= '0;
     end else begin
-      token_r <= i_token.valid;
+      token_r <= i_token.valid && !i_token.bests_only;
+      books_r <= '0;
+      if (i_token.valid && i_token.book_valid) begin
+        books_r[i_token.book] <= 1'b1;
+      end
+      if (i_token.valid && i_token.clr_valid) begin
+        books_r[i_token.clr_book] <= 1'b1;
+      end
       if (i_token.valid) begin
         stale_r <= i_token.stale;
       end
@@ -50,7 +59,10 @@ module qlb_fv_delta_env
   logic token_dropped;
   logic token_rises;
 
-  assign token_gap = !(i_token.valid && token_r);
+  // Slot tokens come at most every other cycle. A bests update can take the
+  // cycle between, but never right after a token of its own book.
+  assign token_gap = !(i_token.valid && !i_token.bests_only && token_r)
+      && !(i_token.valid && i_token.bests_only && books_r[i_token.book]);
 
   always_comb begin
     token_feed = 1'b1;
