@@ -410,6 +410,7 @@ module qlb_ladder_side
   level_addr_t                    c4_addr_r;
   logic        [        QSUM_W:0] qty_floor;
   logic        [       COUNT_W:0] count_floor;
+  qsum_t                          fold_ceiling;  // every folded order at the largest quantity
   logic                           leaf_rd_live;
   logic                           level_rd_live;
   logic                           normal_c2;
@@ -425,6 +426,7 @@ module qlb_ladder_side
   assign qty_floor = {1'b0, bit_old ? level_raw.qty : '0} + {c2_op_r.qty_delta[QSUM_W-1], c2_op_r.qty_delta};
   assign count_floor = {1'b0, bit_old ? level_raw.count : '0}
       + {c2_op_r.count_delta[COUNT_W-1], c2_op_r.count_delta};
+  assign fold_ceiling = QSUM_W'(level_new.count) * QSUM_W'({QTY_W{1'b1}});
   assign leaf_rd_live = !$isunknown(leaf_rd) && (leaf_rd != '0);
   assign level_rd_live = !$isunknown(c2_level_r) && (c2_level_r.count != '0);
 
@@ -482,10 +484,14 @@ module qlb_ladder_side
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_op_r.valid && (c2_op_r.mode != MODE_QUIET) && !occupied |-> level_new.qty == '0)
   else $error("qlb_ladder_side: quantity left on a level without orders");
-  a_fold_sign :
+  // Both fields are unsigned and a full level reaches their top bits, and the
+  // partial sum alone cannot tell a large gain from a loss. A fold that went
+  // below zero wraps to a word its orders cannot add up to, with less quantity
+  // than orders or more than every order at the largest quantity.
+  a_fold_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c2_op_r.valid && (c2_op_r.mode == MODE_FOLD) |->
-      !level_new.qty[QSUM_W-1] && !level_new.count[COUNT_W-1])
+      (QSUM_W'(level_new.count) <= level_new.qty) && (level_new.qty <= fold_ceiling))
   else $error("qlb_ladder_side: fold left a negative level");
   a_leaf_bit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
