@@ -170,13 +170,32 @@ Scheduler and lanes
 -------------------
 
 Strikes sit in blocks of 16. Each block keeps, per bank, the union of its
-strikes' windows rounded outward to 16 bits and the flags of its strikes' rail
-states, so the scan compares ln S against every block of a chain in one cycle
-and reads only blocks that can hold a dirty strike. A block is read when ln S
-lies in its union, when one of its strikes is at no rail, when ln S lies above
-the union and a strike is at the low rail, or when it lies below the union and
-a strike is at the high rail. A dispatch sets a strike's
-rail to none. A result sets it again only when no younger dispatch of the
+strikes' windows rounded outward to 16 bits, two rail bounds and the flags of
+its strikes' rail states, so the scan compares ln S against every block of a
+chain in one cycle and reads only blocks that can hold a dirty strike. A
+strike at the low rail is dirty only while ln S is at or above its lo, and one
+at the high rail only while ln S is at or below its hi. The low bound is the
+lowest lo of the block's strikes at the low rail in the owner's active bank,
+and the high bound the highest hi of those at the high rail, both kept in
+their upper 12 bits. A block is read when one of its strikes is at no rail,
+when a strike is at the low rail and ln S is at or above both the union's lo
+and the low bound, or when a strike is at the high rail and ln S is at or
+below both the union's hi and the high bound. A block whose strikes all sit at
+rails away from the mid is therefore skipped even when its union holds ln S.
+
+The bounds must never be tighter than the strikes they cover. A rail result
+of a strike of the block, a claim of the block and a bank swap of its owner
+each open the bound they can break (to the full range) and mark the block
+loose. The scan reads a loose block again in a cycle in which the pick issues
+nothing, and every scan read also counts. The exact bounds are taken from the
+windows and rail states of the read over the read stage and two more
+registers, and written three cycles after the read. The write is dropped when
+the block was claimed, its owner swapped banks or a rail result of the block
+returned in between, and an opening in the write's own cycle wins over it.
+Host writes cannot move a bound, because a window of the active bank is
+refused while its strike is in a chain.
+
+A dispatch sets a strike's rail to none. A result sets it again only when no younger dispatch of the
 strike is in its lane, which the scheduler reads from a history of its own
 last 12 dispatches. A strike add or removal drops every result of that strike
 still in the lanes, and the first dispatch after an add forces its result out.

@@ -78,6 +78,8 @@ module qlb_sched
   logic        [ NUM_BLOCKS-1:0] any_none;
   logic        [ NUM_BLOCKS-1:0] any_low;
   logic        [ NUM_BLOCKS-1:0] any_high;
+  logic        [ NUM_BLOCKS-1:0] set_low;
+  logic        [ NUM_BLOCKS-1:0] set_high;
   logic                          add_valid;
   block_t                        add_block;
 
@@ -293,7 +295,9 @@ module qlb_sched
       .o_rail      (strike_rail),
       .o_any_none  (any_none),
       .o_any_low   (any_low),
-      .o_any_high  (any_high)
+      .o_any_high  (any_high),
+      .o_set_low   (set_low),
+      .o_set_high  (set_high)
   );
 
   // HOST WRITES
@@ -377,6 +381,8 @@ module qlb_sched
       .i_any_none     (any_none),
       .i_any_low      (any_low),
       .i_any_high     (any_high),
+      .i_set_low      (set_low),
+      .i_set_high     (set_high),
       .i_win_busy     (win_busy),
       .i_win_wr_valid (win_wr),
       .i_win_wr_bank  (i_prm_wr.bank),

@@ -1,4 +1,4 @@
-// Scan candidates of the strike blocks, from owner copies and window unions kept in groups of blocks.
+// Scan candidates of the strike blocks, from owner copies, window unions and rail bounds kept in groups of blocks.
 module qlb_sched_cand
   import qlb_pkg::*;
   import qlb_sched_pkg::*;
@@ -20,6 +20,16 @@ module qlb_sched_cand
     input  logic      [NUM_BLOCKS-1:0] i_any_none,
     input  logic      [NUM_BLOCKS-1:0] i_any_low,
     input  logic      [NUM_BLOCKS-1:0] i_any_high,
+    input  logic      [NUM_BLOCKS-1:0] i_set_low,       // a result at that rail returns
+    input  logic      [NUM_BLOCKS-1:0] i_set_high,
+    // RAIL BOUNDS
+    input  logic                       i_read_valid,    // block read by the scan
+    input  block_t                     i_read_block,
+    input  logic                       i_bound_valid,   // exact bounds of a block read before
+    input  block_t                     i_bound_block,
+    input  bound_t                     i_bound_lo,
+    input  bound_t                     i_bound_hi,
+    output logic      [NUM_BLOCKS-1:0] o_loose,
     // HOST WINDOW WRITE
     input  logic                       i_win_wr_valid,
     input  logic                       i_win_wr_bank,
@@ -39,12 +49,17 @@ module qlb_sched_cand
   logic   [NUM_BLOCKS-1:0] win_wr;
   union_t [NUM_BLOCKS-1:0] owner_ln_nxt;
   logic   [NUM_BLOCKS-1:0] owner_bank_nxt;
+  logic   [NUM_BLOCKS-1:0] moved;
+  logic   [NUM_BLOCKS-1:0] read;
+  logic   [NUM_BLOCKS-1:0] bound_wr;
 
   // BLOCK SELECTS
   always_comb begin
     for (int b = 0; b < NUM_BLOCKS; b++) begin
-      claim[b]  = i_claim_valid && (i_claim_block == block_t'(b));
-      win_wr[b] = i_win_wr_valid && (i_win_wr_block == block_t'(b));
+      claim[b]    = i_claim_valid && (i_claim_block == block_t'(b));
+      win_wr[b]   = i_win_wr_valid && (i_win_wr_block == block_t'(b));
+      read[b]     = i_read_valid && (i_read_block == block_t'(b));
+      bound_wr[b] = i_bound_valid && (i_bound_block == block_t'(b));
     end
   end
 
@@ -67,7 +82,8 @@ module qlb_sched_cand
         .i_claim_ln  (i_claim_ln),
         .i_claim_bank(i_claim_bank),
         .o_ln_nxt    (owner_ln_nxt[FIRST+:GROUP_BLOCKS]),
-        .o_bank_nxt  (owner_bank_nxt[FIRST+:GROUP_BLOCKS])
+        .o_bank_nxt  (owner_bank_nxt[FIRST+:GROUP_BLOCKS]),
+        .o_moved     (moved[FIRST+:GROUP_BLOCKS])
     );
 
     qlb_sched_union #(
@@ -80,6 +96,14 @@ module qlb_sched_cand
         .i_any_none   (i_any_none[FIRST+:GROUP_BLOCKS]),
         .i_any_low    (i_any_low[FIRST+:GROUP_BLOCKS]),
         .i_any_high   (i_any_high[FIRST+:GROUP_BLOCKS]),
+        .i_set_low    (i_set_low[FIRST+:GROUP_BLOCKS]),
+        .i_set_high   (i_set_high[FIRST+:GROUP_BLOCKS]),
+        .i_moved      (moved[FIRST+:GROUP_BLOCKS]),
+        .i_read       (read[FIRST+:GROUP_BLOCKS]),
+        .i_bound_wr   (bound_wr[FIRST+:GROUP_BLOCKS]),
+        .i_bound_lo   (i_bound_lo),
+        .i_bound_hi   (i_bound_hi),
+        .o_loose      (o_loose[FIRST+:GROUP_BLOCKS]),
         .i_win_wr     (win_wr[FIRST+:GROUP_BLOCKS]),
         .i_win_wr_bank(i_win_wr_bank),
         .i_win_wr_lo  (i_win_wr_lo),

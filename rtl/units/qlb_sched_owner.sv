@@ -22,7 +22,8 @@ module qlb_sched_owner
     input  logic                      i_claim_bank,
     // NEXT CYCLE'S COPIES
     output union_t    [   BLOCKS-1:0] o_ln_nxt,
-    output logic      [   BLOCKS-1:0] o_bank_nxt
+    output logic      [   BLOCKS-1:0] o_bank_nxt,
+    output logic      [   BLOCKS-1:0] o_moved        // claimed, or its owner's bank flips
 );
 
   union_t [BLOCKS-1:0] ln_r;
@@ -35,6 +36,7 @@ module qlb_sched_owner
   // book's next values, so that the candidate compare needs no book mux.
   always_comb begin
     for (int b = 0; b < BLOCKS; b++) begin
+      o_moved[b] = i_claim[b] || i_bank_flip[i_owner[b]];
       if (i_claim[b]) begin
         ln_nxt[b]   = i_claim_ln;
         bank_nxt[b] = i_claim_bank;

@@ -4,6 +4,7 @@ package qlb_sched_pkg;
 
   // SIZES
   localparam int UNION_W = 16;  // upper bits of ln S kept in block window unions
+  localparam int BOUND_W = 12;  // upper bits of ln S kept in block rail bounds
   localparam int BLKQ_DEPTH = 4;  // scanned blocks waiting for the dispatcher
   localparam int PRM_GUARD = 4;  // dispatch cycles a parameter write waits behind
   localparam int CREDIT_W = $clog2(DLT_FIFO_DEPTH + 1);
@@ -11,6 +12,7 @@ package qlb_sched_pkg;
 
   typedef logic [BLOCK_STRIKES-1:0] bmask_t;
   typedef logic signed [UNION_W-1:0] union_t;
+  typedef logic signed [BOUND_W-1:0] bound_t;
 
   // Rail state of a strike, with the rail_e codes and one more for a new strike
   typedef enum logic [1:0] {

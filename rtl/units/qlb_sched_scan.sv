@@ -1,4 +1,4 @@
-// Block scan of the strike scheduler: candidates, pick, window RAMs and the dirty rule.
+// Block scan of the strike scheduler: candidates, pick, window RAMs, dirty rule and rail bounds.
 module qlb_sched_scan
   import qlb_pkg::*;
   import qlb_sched_pkg::*;
@@ -32,6 +32,8 @@ module qlb_sched_scan
     input  logic        [NUM_BLOCKS-1:0] i_any_none,
     input  logic        [NUM_BLOCKS-1:0] i_any_low,
     input  logic        [NUM_BLOCKS-1:0] i_any_high,
+    input  logic        [NUM_BLOCKS-1:0] i_set_low,        // a result at that rail returns
+    input  logic        [NUM_BLOCKS-1:0] i_set_high,
     // HOST WINDOW WRITE
     input  logic                         i_win_busy,       // a window write is held at the port
     input  logic                         i_win_wr_valid,
@@ -45,8 +47,37 @@ module qlb_sched_scan
 );
 
   localparam int RES_W = $clog2(BLKQ_DEPTH + 1);
+  localparam int PART = BLOCK_STRIKES / 4;  // partial bounds kept after the read stage
+  localparam bound_t BOUND_MAX = {1'b0, {(BOUND_W - 1) {1'b1}}};
+  localparam bound_t BOUND_MIN = {1'b1, {(BOUND_W - 1) {1'b0}}};
+
+  typedef logic [NUM_BLOCKS-1:0] block_vec_t;
+
+  function automatic bound_t min4(bound_t a, bound_t b, bound_t c, bound_t d);
+    bound_t ab;
+    bound_t cd;
+    ab = (a < b) ? a : b;
+    cd = (c < d) ? c : d;
+    return (ab < cd) ? ab : cd;
+  endfunction
+
+  function automatic bound_t max4(bound_t a, bound_t b, bound_t c, bound_t d);
+    bound_t ab;
+    bound_t cd;
+    ab = (a > b) ? a : b;
+    cd = (c > d) ? c : d;
+    return (ab > cd) ? ab : cd;
+  endfunction
 
   logic   [NUM_BLOCKS-1:0] cand;
+  logic   [NUM_BLOCKS-1:0] loose;
+  logic                    read_go;
+  block_t                  read_block;
+  book_t                   read_book;
+  logic                    bound_valid;
+  block_t                  bound_block;
+  bound_t                  bound_lo;
+  bound_t                  bound_hi;
   logic                    issue;
   book_t                   pick_book;
   block_t                  pick_block;
@@ -76,6 +107,15 @@ module qlb_sched_scan
       .i_any_none    (i_any_none),
       .i_any_low     (i_any_low),
       .i_any_high    (i_any_high),
+      .i_set_low     (i_set_low),
+      .i_set_high    (i_set_high),
+      .i_read_valid  (read_go),
+      .i_read_block  (read_block),
+      .i_bound_valid (bound_valid),
+      .i_bound_block (bound_block),
+      .i_bound_lo    (bound_lo),
+      .i_bound_hi    (bound_hi),
+      .o_loose       (loose),
       .i_win_wr_valid(i_win_wr_valid),
       .i_win_wr_bank (i_win_wr_bank),
       .i_win_wr_block(win_block),
@@ -110,6 +150,54 @@ module qlb_sched_scan
       .o_force      (pick_force)
   );
 
+  // BOUND READS
+  // A loose block is read again in a cycle that the pick leaves free, only for
+  // its bounds. The choice is registered, and the block chosen last is left out
+  // of the next choice so that a block is not read twice in a row.
+  block_vec_t rr_loose;
+  block_vec_t rr_lower;
+  block_vec_t rr_first;
+  block_t     rr_block_nxt;
+  block_t     rr_block_r;
+  logic       rr_any_r;
+  logic       rr_go;
+  book_t      rr_book;
+
+  always_comb begin
+    rr_loose = loose;
+    if (rr_any_r) begin
+      rr_loose[rr_block_r] = 1'b0;
+    end
+    rr_lower = rr_loose << 1;
+    for (int step = 1; step < NUM_BLOCKS; step *= 2) begin
+      rr_lower |= rr_lower << step;
+    end
+    rr_first = rr_loose & ~rr_lower;
+    for (int i = 0; i < BLOCK_W; i++) begin
+      block_vec_t with_bit;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        with_bit[b] = ((b >> i) & 1) == 1;
+      end
+      rr_block_nxt[i] = |(rr_first & with_bit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_any_r   <= 1'b0;
+      rr_block_r <= '0;
+    end else begin
+      rr_any_r   <= (rr_loose != '0);
+      rr_block_r <= rr_block_nxt;
+    end
+  end
+
+  assign rr_book    = i_owner[rr_block_r];
+  assign rr_go      = rr_any_r && !issue && !i_win_busy;
+  assign read_go    = issue || rr_go;
+  assign read_block = issue ? pick_block : rr_block_r;
+  assign read_book  = issue ? pick_book : rr_book;
+
   // READ STAGE
   logic   rd_valid_r;
   book_t  rd_book_r;
@@ -128,9 +216,11 @@ module qlb_sched_scan
   end
 
   always_ff @(posedge i_clk) begin
+    if (read_go) begin
+      rd_book_r  <= read_book;
+      rd_block_r <= read_block;
+    end
     if (issue) begin
-      rd_book_r  <= pick_book;
-      rd_block_r <= pick_block;
       rd_force_r <= pick_force;
       rd_ln_s_r  <= i_ln_s[pick_book];
     end
@@ -146,8 +236,8 @@ module qlb_sched_scan
         .DEPTH(2 * NUM_BLOCKS)
     ) u_win_ram (
         .i_clk    (i_clk),
-        .i_rd_en  (issue),
-        .i_rd_addr({i_bank[pick_book], pick_block}),
+        .i_rd_en  (read_go),
+        .i_rd_addr({i_bank[read_book], read_block}),
         .o_rd_data(win[j]),
         .i_wr_en  (i_win_wr_valid && (i_win_wr_strike[BSTRIKE_W-1:0] == BSTRIKE_W'(j))),
         .i_wr_addr({i_win_wr_bank, win_block}),
@@ -176,6 +266,99 @@ module qlb_sched_scan
     end
   end
 
+  // RAIL BOUNDS
+  // The bounds of a read block take the read stage and two more. Their write
+  // is dropped when the block is claimed, its owner's bank flips or one of its
+  // rails may change before the write, because the windows or rails that were
+  // read would then be out of date. A rail that returns in the cycle of the
+  // read issue is already in the state that the read stage sees.
+  logic                       bd_read_r;
+  logic                       bd_part_valid_r;
+  book_t                      bd_part_book_r;
+  block_t                     bd_part_block_r;
+  bound_t [         PART-1:0] bd_part_lo_r;
+  bound_t [         PART-1:0] bd_part_hi_r;
+  logic                       bd_out_valid_r;
+  block_t                     bd_out_block_r;
+  bound_t                     bd_out_lo_r;
+  bound_t                     bd_out_hi_r;
+  bound_t [BLOCK_STRIKES-1:0] strike_lo;
+  bound_t [BLOCK_STRIKES-1:0] strike_hi;
+  bound_t [         PART-1:0] part_lo;
+  bound_t [         PART-1:0] part_hi;
+  bound_t                     block_lo;
+  bound_t                     block_hi;
+  logic                       kill_issue;
+  logic                       kill_read;
+  logic                       kill_part;
+  logic   [   NUM_BLOCKS-1:0] set_rail;
+
+  assign set_rail = i_set_low | i_set_high;
+
+  assign kill_issue = i_bank_flip[read_book] || (i_claim_valid && (i_claim_block == read_block));
+  assign kill_read = i_bank_flip[rd_book_r] || (i_claim_valid && (i_claim_block == rd_block_r))
+      || set_rail[rd_block_r];
+  assign kill_part = i_bank_flip[bd_part_book_r]
+      || (i_claim_valid && (i_claim_block == bd_part_block_r)) || set_rail[bd_part_block_r];
+
+  always_comb begin
+    for (int j = 0; j < BLOCK_STRIKES; j++) begin
+      strike_lo[j] = BOUND_MAX;
+      strike_hi[j] = BOUND_MIN;
+      if (rd_state.valid[j] && (rd_state.state[j] == STRIKE_LOW)) begin
+        strike_lo[j] = win[j].lo[LN_W-1-:BOUND_W];
+      end
+      if (rd_state.valid[j] && (rd_state.state[j] == STRIKE_HIGH)) begin
+        strike_hi[j] = win[j].hi[LN_W-1-:BOUND_W];
+      end
+    end
+    for (int p = 0; p < PART; p++) begin
+      part_lo[p] = min4(strike_lo[4*p], strike_lo[4*p+1], strike_lo[4*p+2], strike_lo[4*p+3]);
+      part_hi[p] = max4(strike_hi[4*p], strike_hi[4*p+1], strike_hi[4*p+2], strike_hi[4*p+3]);
+    end
+  end
+
+  always_comb begin
+    block_lo = BOUND_MAX;
+    block_hi = BOUND_MIN;
+    if (PART == 1) begin
+      block_lo = bd_part_lo_r[0];
+      block_hi = bd_part_hi_r[0];
+    end else begin
+      block_lo =
+          min4(bd_part_lo_r[0], bd_part_lo_r[1%PART], bd_part_lo_r[2%PART], bd_part_lo_r[3%PART]);
+      block_hi =
+          max4(bd_part_hi_r[0], bd_part_hi_r[1%PART], bd_part_hi_r[2%PART], bd_part_hi_r[3%PART]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bd_read_r       <= 1'b0;
+      bd_part_valid_r <= 1'b0;
+      bd_out_valid_r  <= 1'b0;
+    end else begin
+      bd_read_r       <= read_go && !kill_issue;
+      bd_part_valid_r <= bd_read_r && !kill_read;
+      bd_out_valid_r  <= bd_part_valid_r && !kill_part;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bd_part_book_r  <= rd_book_r;
+    bd_part_block_r <= rd_block_r;
+    bd_part_lo_r    <= part_lo;
+    bd_part_hi_r    <= part_hi;
+    bd_out_block_r  <= bd_part_block_r;
+    bd_out_lo_r     <= block_lo;
+    bd_out_hi_r     <= block_hi;
+  end
+
+  assign bound_valid = bd_out_valid_r;
+  assign bound_block = bd_out_block_r;
+  assign bound_lo    = bd_out_lo_r;
+  assign bound_hi    = bd_out_hi_r;
+
   assign o_push = rd_valid_r && (dirty != '0);
   assign drop = rd_valid_r && (dirty == '0);
   assign o_entry = '{book: rd_book_r, block: rd_block_r, mask: dirty, force_all: rd_force_r};
@@ -189,7 +372,15 @@ module qlb_sched_scan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (res_r != '0));
 
   a_no_read_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && i_win_wr_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_go && i_win_wr_valid));
+
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && rr_go));
+
+  // The bound trees take a block in groups of four strikes, at most four groups
+  if ((BLOCK_STRIKES % 4 != 0) || (BLOCK_STRIKES > 16)) begin : g_size_check
+    $error("qlb_sched_scan: bound trees need 4, 8, 12 or 16 strikes a block");
+  end
 
   a_win_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_wr_valid |-> i_win_busy);

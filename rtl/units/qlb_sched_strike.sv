@@ -23,7 +23,9 @@ module qlb_sched_strike
     output rail_e        [NUM_STRIKES-1:0] o_rail,        // an added strike reads as none
     output logic         [ NUM_BLOCKS-1:0] o_any_none,
     output logic         [ NUM_BLOCKS-1:0] o_any_low,
-    output logic         [ NUM_BLOCKS-1:0] o_any_high
+    output logic         [ NUM_BLOCKS-1:0] o_any_high,
+    output logic         [ NUM_BLOCKS-1:0] o_set_low,     // a result at a rail returns now
+    output logic         [ NUM_BLOCKS-1:0] o_set_high
 );
 
   typedef logic [LSTRIKE_W-1:0] lane_index_t;  // strike index without its lane bit
@@ -118,6 +120,18 @@ module qlb_sched_strike
           ? (i_dispatch.lane[0].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b))
           : (i_dispatch.lane[1].strike[STRIKE_W-1:BSTRIKE_W] == block_t'(b));
       op_block[b] = op_exec && (i_op.block == block_t'(b));
+    end
+
+    // Every returning rail counts, set or not, so the block bounds never miss one
+    for (int b = 0; b < NUM_BLOCKS; b++) begin
+      o_set_low[b]  = 1'b0;
+      o_set_high[b] = 1'b0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (i_result[l].valid && result_block[l][b]) begin
+          o_set_low[b] |= (i_result[l].rail == RAIL_LOW);
+          o_set_high[b] |= (i_result[l].rail == RAIL_HIGH);
+        end
+      end
     end
   end
 

@@ -1,6 +1,7 @@
 // Unit testbench of qlb_sched with a lane model and a behavioural dirty-rule model.
 module tb_sched;
   import qlb_pkg::*;
+  import qlb_sched_pkg::*;
 
   localparam int LANE_LAT = 12;  // dispatch seen to result driven, as in qlb_delta
   localparam int CREDIT_LAT = 16;  // dispatch to credit return when the consumer is ready
@@ -163,6 +164,34 @@ module tb_sched;
   int         max_outstanding;
   int         consumer_ready = 100;  // percent
 
+  // RAIL BOUNDS OF THE DUT
+  // Every strike at a rail must lie inside its block's bound for the window of
+  // the active bank that the host wrote.
+  localparam int GROUP_BLOCKS = (NUM_BLOCKS < 16) ? NUM_BLOCKS : 16;
+
+  bound_t [NUM_BLOCKS-1:0] dut_low_bound;
+  bound_t [NUM_BLOCKS-1:0] dut_high_bound;
+  int                      bound_checks;
+
+  for (genvar g = 0; g < NUM_BLOCKS / GROUP_BLOCKS; g++) begin : g_bound_view
+    assign dut_low_bound[g*GROUP_BLOCKS+:GROUP_BLOCKS] =
+        u_dut.u_scan.u_cand.g_group[g].u_union.low_bound_r;
+    assign dut_high_bound[g*GROUP_BLOCKS+:GROUP_BLOCKS] =
+        u_dut.u_scan.u_cand.g_group[g].u_union.high_bound_r;
+  end
+
+  function automatic bound_t bound_of(ln_t ln);
+    return ln[LN_W-1-:BOUND_W];
+  endfunction
+
+  // First and last dispatch of each book and stamp
+  int first_of_stamp[longint];
+  int last_of_stamp[longint];
+
+  function automatic longint stamp_key(int book, seq_t stamp);
+    return (longint'(book) << 48) + longint'(stamp);
+  endfunction
+
   // STIMULUS STATE
   mid_token_t token_next;
   bit         token_pending;
@@ -306,6 +335,32 @@ module tb_sched;
       last_disp_book  = int'(dispatch.book);
       if (timing_on && first_disp_cycle < 0) first_disp_cycle = cyc;
       last_disp_cycle = cyc;
+      if (!first_of_stamp.exists(stamp_key(dispatch.book, dispatch.stamp))) begin
+        first_of_stamp[stamp_key(dispatch.book, dispatch.stamp)] = cyc;
+      end
+      last_of_stamp[stamp_key(dispatch.book, dispatch.stamp)] = cyc;
+    end
+
+    // Rail bounds against the host's windows
+    for (int blk = 0; blk < NUM_BLOCKS; blk++) begin
+      bit bank;
+      if (!u_dut.owner_valid_r[blk]) continue;
+      bank = u_dut.bank_r[u_dut.owner_r[blk]];
+      for (int j = 0; j < BLOCK_STRIKES; j++) begin
+        int s;
+        s = blk * BLOCK_STRIKES + j;
+        if (!u_dut.strike_valid[s]) continue;
+        if (u_dut.strike_rail[s] == RAIL_LOW) begin
+          bound_checks++;
+          cycle_check(dut_low_bound[blk] <= bound_of(win_lo[bank][s]), $sformatf(
+                      "strike %0d at the low rail below the bound of block %0d", s, blk));
+        end
+        if (u_dut.strike_rail[s] == RAIL_HIGH) begin
+          bound_checks++;
+          cycle_check(dut_high_bound[blk] >= bound_of(win_hi[bank][s]), $sformatf(
+                      "strike %0d at the high rail above the bound of block %0d", s, blk));
+        end
+      end
     end
 
     // Rail and chain state of the scheduler against the model
@@ -433,7 +488,8 @@ module tb_sched;
   // Queue one token for the next cycle and update the model
   task automatic send_token(input int book, input bit book_valid, input bit has_mid,
                             input ln_t ln_s, input book_vec_t stale, input bit clr = 0,
-                            input int clr_book = 0, input int feed_override = -1);
+                            input int clr_book = 0, input int feed_override = -1,
+                            input bit quick = 1'b0);
     mid_token_t  t;
     int          feed;
     bit          applied;
@@ -479,8 +535,13 @@ module tb_sched;
     token_next = t;
     token_pending = 1'b1;
     step();
-    // The done record follows the token by two cycles
+    // The done record follows the token by two cycles. A quick token leaves
+    // after two cycles, the slot rate, and carries no command.
     step();
+    if (quick) begin
+      check(!applied, "command applied by a quick token");
+      return;
+    end
     step();
     if (applied) begin
       check(scmd_done.valid && scmd_done.tag == cmd.tag && scmd_done.status == status, $sformatf(
@@ -998,6 +1059,87 @@ module tb_sched;
     check(killed_count > killed_before, "readd: no result was dropped in the lanes");
   endtask
 
+  // LATENCY CASES
+  // The scheduler's share of the event-to-delta budget is 6 cycles from the
+  // token to the dispatch, as for the first mid of a chain on an idle engine.
+  localparam int SCHED_SHARE = 6;
+  localparam int RAIL_BLOCKS = (NUM_BLOCKS >= 16) ? 16 : NUM_BLOCKS;
+
+  // Cycles from a token to the first and last dispatch of its stamp
+  function automatic int first_wait(int book, seq_t stamp, int start);
+    return first_of_stamp.exists(stamp_key(book, stamp)) ?
+        first_of_stamp[stamp_key(book, stamp)] - start : -1;
+  endfunction
+
+
+  // Blocks whose strikes sit at both rails ahead of one near the money, so that
+  // every block's union holds the mid while only the last block is dirty
+  task automatic case_rail_blocks(inout int tag);
+    mask_t full_mask;
+    int    start;
+    int    worst;
+    seq_t  stamp;
+    full_mask = '1;
+    reset_dut();
+    for (int s = 0; s < RAIL_BLOCKS * BLOCK_STRIKES; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        ln_t lo;
+        ln_t hi;
+        if (s >= (RAIL_BLOCKS - 1) * BLOCK_STRIKES) begin
+          lo = base_ln - ONE / 4;
+          hi = base_ln + ONE / 4;
+        end else if (s % 2 == 0) begin
+          lo = base_ln + 2 * ONE + ln_t'(s) * 64;
+          hi = lo + ONE / 2;
+        end else begin
+          hi = base_ln - 2 * ONE - ln_t'(s) * 64;
+          lo = hi - ONE / 2;
+        end
+        host_write(s, k[0], lo, hi, 1'b1, 1'b1);
+      end
+    end
+    for (int b = 0; b < RAIL_BLOCKS; b++) begin
+      push_cmd(SCMD_ADD_BLOCK, 0, b * BLOCK_STRIKES, full_mask, 1'b1, '0, tag++);
+      flush_cmds(0);
+    end
+    mid(0, base_ln);
+    quiesce();
+    check_final("rail blocks setup");
+
+    // Small moves dirty only the last block
+    worst = 0;
+    for (int i = 0; i < 8; i++) begin
+      stamp = feed_seq[feed_of(0)] + 1;
+      start = cyc + 1;
+      exact_refresh($sformatf("rail blocks move %0d", i), 0,
+                    base_ln + ln_t'((i % 2 == 0) ? ONE / 16 : -ONE / 16) + ln_t'(i));
+      if (first_wait(0, stamp, start) > worst) worst = first_wait(0, stamp, start);
+      check(first_wait(0, stamp, start) >= 0 && first_wait(0, stamp, start) <= SCHED_SHARE,
+            $sformatf("rail blocks move %0d: first dispatch %0d cycles after the token", i,
+                      first_wait(0, stamp, start)));
+    end
+    $display("rail blocks: %0d blocks, first dispatch at most %0d cycles after the token",
+             RAIL_BLOCKS, worst);
+
+    // Moves across the rails, with the banks swapped in between
+    for (int i = 0; i < 6; i++) begin
+      ln_t ln;
+      ln = base_ln + ln_t'($signed($urandom_range(0, 6 * ONE)) - 3 * ONE);
+      exact_refresh($sformatf("rail blocks jump %0d", i), 0, ln);
+      if (i == 2) begin
+        for (int s = 0; s < BLOCK_STRIKES; s++) begin
+          host_write(s, !active_bank[0], win_lo[active_bank[0]][s] - ONE,
+                     win_hi[active_bank[0]][s] + ONE, 1'b1, 1'b1);
+        end
+        push_cmd(SCMD_BANK_SWAP, 0, 0, '0, 1'b1, '0, tag++);
+        send_token(0, 1'b0, 1'b0, '0, stale_vec());
+        quiesce();
+        check_final("rail blocks swap");
+      end
+    end
+    check(bound_checks > 0, "rail bounds were never checked");
+  endtask
+
   initial begin
     mask_t full_mask;
     int    tag;
@@ -1017,6 +1159,7 @@ module tb_sched;
     evt_count = 0;
     evt_beats = 0;
     done_seen = 0;
+    bound_checks = 0;
     for (int u = 0; u < NUM_BOOKS; u++) books[u] = '{default: 0};
     for (int f = 0; f < NUM_FEEDS; f++) feed_seq[f] = 100;
     for (int s = 0; s < NUM_STRIKES; s++) begin
@@ -1348,6 +1491,7 @@ module tb_sched;
     case_gap(tag);
     case_dropped(tag);
     case_readd(tag);
+    case_rail_blocks(tag);
 
     $display("%0d dispatches, %0d strike events, %0d commands applied (%0d refused)", disp_count,
              evt_count, expect_done, expect_rej);
