@@ -212,16 +212,33 @@ bank. The copy takes the book's next value in the cycle that a token loads a
 new ln S, a swap flips the bank or a command hands the block to a book. Each
 block then compares against its own copy and none selects among the books.
 
-The book arbiter grants the next book with work after the last one granted. In
-the next cycle the pick takes the first eligible block of that book after its
-last pick, wrapping. A flag on each block records whether it lies after its
-book's last pick. The pick is two prefix ORs over the 256 blocks, one over the
-flagged blocks and one over all of them, and the prefix that finds the pick
-also gives the book's new flags. A host write waits for dispatches of its
-strike and bank in the last PRM_GUARD cycles. A dispatch in the write's own
-cycle is not checked, because its lane reads the parameters in the next cycle
-and sees no write from that cycle. The scan stalls while a window write is held
-at the port.
+The book arbiter grants the next book with work and slot room after the last
+one granted. In the next cycle the pick takes the first eligible block of that
+book after its last pick, wrapping. A flag on each block records whether it
+lies after its book's last pick. The pick is two prefix ORs over the 256
+blocks, one over the flagged blocks and one over all of them, and the prefix
+that finds the pick also gives the book's new flags.
+
+A scanned block with dirty strikes waits in one of BLKQ_DEPTH = 4 slots, which
+keeps its book, its block and the strikes still to go. The dispatcher sends
+one pair a cycle from the current slot, and the books with slots take the
+lanes in turn, one pair each. The next slot is the oldest slot of the first
+book after the current one, wrapping, with the current book last, so two
+books alternate pair by pair and a single book keeps its slot until the block
+is done. A new refresh's first pair therefore waits behind at most one pair
+of each other book with a slot. The choice is made from registered state for
+the next cycle, and the pop and push of the cycle only select between
+precomputed results, so the current slot is read through a 4-way mux as the
+head of a FIFO would be. The slots are reserved at the pick, and the last free
+one is kept for a book that holds no slot, so a book with a refresh in
+progress holds at most three and a new refresh finds a slot beside it. A
+third book that starts while two others hold every slot waits until one of
+their blocks is done.
+
+A host write waits for dispatches of its strike and bank in the last
+PRM_GUARD cycles. A dispatch in the write's own cycle is not checked, because
+its lane reads the parameters in the next cycle and sees no write from that
+cycle. The scan stalls while a window write is held at the port.
 
 Delta lanes
 -----------

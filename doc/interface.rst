@@ -395,14 +395,14 @@ A refresh starts in the cycle after the scheduler applies the slot token that
 brings its new ln S, command or stale clear. When it starts with the delta unit
 idle (every delta credit back in the scheduler) and no sched command queued,
 and the host pushes no command and writes no parameter until the strike is
-dispatched, a strike that is dirty at the start is dispatched within 9 cycles
+dispatched, a strike that is dirty at the start is dispatched within 8 cycles
 in the small build. Its result reaches the change filter 13 cycles after the
 dispatch, and there it is either found equal to the last delta or pushed into
 the delta FIFO. If ``i_dlt_tready`` is high at least once in every K cycles, a
 beat with n beats ahead of it in the FIFO is taken within K(n + 1) cycles. A
-dirty strike therefore leaves the port within 22 + K(n + 1) cycles of the
+dirty strike therefore leaves the port within 21 + K(n + 1) cycles of the
 start. Every beat ahead of it comes from a dispatch of the same wait, so n is
-at most 9.
+at most 8.
 
 Delta stream
 ------------
@@ -439,7 +439,8 @@ Latency and throughput
 ======================================================  ===================
 Figure                                                  Requirement
 ======================================================  ===================
-event beat accepted to first delta beat of its stamp    40 cycles at most
+event beat accepted to first delta beat of its stamp,   40 cycles at most
+at most one other book refreshing
 event beat accepted to last delta of a 256-strike       170 cycles at most
 chain, 128 even and 128 odd, engine idle
 sustained event rate with no backpressure               one every 2 cycles
@@ -470,7 +471,12 @@ total                                               39
 The lanes are bound to strike parity, so a chain with E even and O odd strikes
 takes about ``36 + max(E, O)`` cycles. The host should place each chain's
 strikes evenly between even and odd indexes. Refreshes of different books share
-the lanes block by block in turn.
+the lanes in turn, one dispatch of an even and an odd strike per book. A
+refresh that starts while another book's refresh holds the lanes therefore
+sends its first pair at most one cycle later than on an idle engine, and its
+chain takes about twice as long while both run. A refresh that starts while
+two or more other books' refreshes hold every dispatch slot waits until one of
+their blocks is done, up to 20 cycles more.
 
 Commands
 --------

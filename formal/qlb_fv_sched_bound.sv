@@ -5,7 +5,7 @@ module qlb_fv_sched_bound
   import qlb_pkg::*;
   import qlb_sched_pkg::*;
 #(
-    parameter int BOUND = 9,  // cycles from refresh start to the dispatch decision
+    parameter int BOUND = 8,  // cycles from refresh start to the dispatch decision
     parameter int CHECK_STRIKE = 0  // simulation only, formal picks any
 ) (
     input logic                               i_clk,

@@ -87,6 +87,7 @@ module qlb_sched
   logic                          blk_push;
   blk_entry_t                    blk_entry;
   logic                          blk_pop;
+  book_vec_t                     slot_books;
   logic                          rearm_valid;
   block_t                        rearm_block;
   logic                          rearm_force;
@@ -389,6 +390,7 @@ module qlb_sched
       .i_win_wr_strike(i_prm_wr.strike),
       .i_win_wr       (i_prm_wr.win),
       .i_pop          (blk_pop),
+      .i_slot_books   (slot_books),
       .o_push         (blk_push),
       .o_entry        (blk_entry)
   );
@@ -400,6 +402,7 @@ module qlb_sched
       .i_push        (blk_push),
       .i_entry       (blk_entry),
       .o_pop         (blk_pop),
+      .o_slot_books  (slot_books),
       .i_block       (block_state),
       .i_owner_valid (owner_valid_r),
       .i_owner       (owner_r),

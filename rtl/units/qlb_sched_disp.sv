@@ -1,14 +1,15 @@
-// Block queue, two-lane dispatch and delta-output credits of the strike scheduler.
+// Block slots, book turns and two-lane dispatch of the strike scheduler, with the delta-output credits.
 module qlb_sched_disp
   import qlb_pkg::*;
   import qlb_sched_pkg::*;
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
-    // BLOCK QUEUE
+    // BLOCK SLOTS
     input  logic                        i_push,
     input  blk_entry_t                  i_entry,
     output logic                        o_pop,
+    output book_vec_t                   o_slot_books,    // books that hold a slot
     // STATE
     input  blk_state_t [NUM_BLOCKS-1:0] i_block,
     input  logic       [NUM_BLOCKS-1:0] i_owner_valid,
@@ -30,7 +31,10 @@ module qlb_sched_disp
     output dispatch_t                   o_dispatch
 );
 
-  localparam int BLKQ_CNT_W = $clog2(BLKQ_DEPTH + 1);
+  localparam int SLOT_W = (BLKQ_DEPTH > 1) ? $clog2(BLKQ_DEPTH) : 1;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [BLKQ_DEPTH-1:0] slot_vec_t;
 
   // Lane 0 takes even strikes and lane 1 odd ones
   function automatic bmask_t lane_positions(int lane);
@@ -41,28 +45,35 @@ module qlb_sched_disp
     return mask;
   endfunction
 
-  // BLOCK QUEUE
+  // BLOCK SLOTS
+  // A scanned block waits in a slot until its strikes are dispatched. The slot
+  // keeps the strikes still to go, and the age order of the slots is a matrix.
+  blk_entry_t [BLKQ_DEPTH-1:0] slot_r;
+  slot_vec_t                   slot_valid_r;
+  slot_vec_t  [BLKQ_DEPTH-1:0] older_r;  // older_r[i][j]: slot i came before slot j
+  slot_t                       cur_r;
+  slot_t                       cur_nxt;
+  slot_t                       free_slot;
   blk_entry_t                  head;
   logic                        empty;
-  logic                        full;
-  logic       [BLKQ_CNT_W-1:0] count;
-  bmask_t                      done_r;
-  bmask_t                      done_nxt;
 
-  qlb_fifo #(
-      .WIDTH($bits(blk_entry_t)),
-      .DEPTH(BLKQ_DEPTH)
-  ) u_block_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_push),
-      .i_data (i_entry),
-      .i_pop  (o_pop),
-      .o_data (head),
-      .o_empty(empty),
-      .o_full (full),
-      .o_count(count)
-  );
+  assign head  = slot_r[cur_r];
+  assign empty = !slot_valid_r[cur_r];
+
+  always_comb begin
+    free_slot = '0;
+    for (int k = BLKQ_DEPTH - 1; k >= 0; k--) begin
+      if (!slot_valid_r[k]) begin
+        free_slot = slot_t'(k);
+      end
+    end
+    o_slot_books = '0;
+    for (int k = 0; k < BLKQ_DEPTH; k++) begin
+      if (slot_valid_r[k]) begin
+        o_slot_books[slot_r[k].book] = 1'b1;
+      end
+    end
+  end
 
   // PICK
   // The strike state of the head block is one block-wide mux, not a read per strike
@@ -86,7 +97,7 @@ module qlb_sched_disp
     end
     owned = i_owner_valid[head.block] && (i_owner[head.block] == head.book);
     ready = i_ready[head.book];
-    live  = head.mask & ~done_r & head_state.valid;
+    live  = head.mask & head_state.valid;
     if (!owned) begin
       live = '0;
     end
@@ -117,7 +128,6 @@ module qlb_sched_disp
     o_rearm_valid = !empty && !ready;
     o_rearm_block = head.block;
     o_rearm_force = head.force_all;
-    done_nxt = o_pop ? '0 : (done_r | sent);
   end
 
   // DISPATCH RECORD
@@ -141,26 +151,121 @@ module qlb_sched_disp
     end
   end
 
+  // NEXT SLOT
+  // Books take the lanes in turn, one dispatch cycle each, so a new refresh's
+  // first pair goes out behind at most one pair of every other book. The next
+  // slot is the oldest slot of the first book after the current slot's book,
+  // wrapping, and the current book comes last. Offsets from the current book
+  // and the choice among the slots that stay are found from registered state,
+  // and the late pop and push only pick between the results.
+  localparam book_t SAME_BOOK = '1;  // offset of the current book from itself
+
+  book_t     [BLKQ_DEPTH-1:0] offset;
+  book_t                      push_offset;
+  slot_vec_t                  stay_set;
+  slot_vec_t                  stay_first;
+  book_t                      stay_offset;
+  logic                       stay_any;
+  slot_t                      stay_slot;
+  logic                       take_push;
+  logic                       other_any;
+  book_t                      other_offset;
+  slot_t                      other_slot;
+
+  always_comb begin
+    for (int k = 0; k < BLKQ_DEPTH; k++) begin
+      offset[k]   = slot_r[k].book - head.book - 1'b1;
+      stay_set[k] = slot_valid_r[k] && (slot_t'(k) != cur_r);
+    end
+    push_offset = i_entry.book - head.book - 1'b1;
+
+    for (int k = 0; k < BLKQ_DEPTH; k++) begin
+      stay_first[k] = stay_set[k];
+      for (int j = 0; j < BLKQ_DEPTH; j++) begin
+        if ((j != k) && stay_set[j]
+            && ((offset[j] < offset[k]) || ((offset[j] == offset[k]) && older_r[j][k]))) begin
+          stay_first[k] = 1'b0;
+        end
+      end
+    end
+    stay_any    = (stay_set != '0);
+    stay_slot   = '0;
+    stay_offset = SAME_BOOK;
+    for (int k = 0; k < BLKQ_DEPTH; k++) begin
+      if (stay_first[k]) begin
+        stay_slot   = slot_t'(k);
+        stay_offset = offset[k];
+      end
+    end
+
+    // A pushed block is the youngest, so it wins only on a smaller offset
+    take_push    = i_push && (!stay_any || (push_offset < stay_offset));
+    other_any    = stay_any || i_push;
+    other_slot   = take_push ? free_slot : stay_slot;
+    other_offset = take_push ? push_offset : stay_offset;
+
+    if (!empty && !o_pop && (!other_any || (other_offset == SAME_BOOK))) begin
+      cur_nxt = cur_r;
+    end else if (other_any) begin
+      cur_nxt = other_slot;
+    end else begin
+      cur_nxt = cur_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r     <= '0;
-      credit_r   <= CREDIT_W'(DLT_FIFO_DEPTH);
-      o_dispatch <= '0;
+      slot_valid_r <= '0;
+      cur_r        <= '0;
+      credit_r     <= CREDIT_W'(DLT_FIFO_DEPTH);
+      o_dispatch   <= '0;
     end else begin
-      done_r     <= done_nxt;
+      if (o_pop) begin
+        slot_valid_r[cur_r] <= 1'b0;
+      end
+      if (i_push) begin
+        slot_valid_r[free_slot] <= 1'b1;
+      end
+      cur_r      <= cur_nxt;
       credit_r   <= credit_r - CREDIT_W'(send) + CREDIT_W'(i_dlt_credit);
       o_dispatch <= o_dispatch_nxt;
     end
   end
 
+  // Slot contents and ages hold data only, so they need no reset
+  always_ff @(posedge i_clk) begin
+    if (send) begin
+      slot_r[cur_r].mask <= head.mask & ~sent;
+    end
+    if (i_push) begin
+      slot_r[free_slot] <= i_entry;
+      for (int k = 0; k < BLKQ_DEPTH; k++) begin
+        older_r[k][free_slot] <= 1'b1;
+        older_r[free_slot][k] <= 1'b0;
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !full || o_pop)
-  else $error("qlb_sched_disp: block pushed while the queue is full");
+  a_slot_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !slot_valid_r[free_slot])
+  else $error("qlb_sched_disp: block pushed with every slot taken");
 
-  a_queue_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= BLKQ_CNT_W'(BLKQ_DEPTH));
+  // The current slot is taken whenever any slot is
+  a_slot_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_valid_r != '0) |-> !empty)
+  else $error("qlb_sched_disp: current slot empty while a block waits");
+
+  // Two books with slots take turns, so the current book changes whenever
+  // another book holds a slot and the current slot is ready to send
+  a_book_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send && (o_slot_books & ~(book_vec_t'(1) << head.book)) != '0
+      |=> (head.book != $past(
+      head.book
+  )) || empty)
+  else $error("qlb_sched_disp: a book kept the lanes while another book waited");
 
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(DLT_FIFO_DEPTH))

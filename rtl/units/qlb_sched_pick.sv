@@ -20,7 +20,7 @@ module qlb_sched_pick
     input  logic                       i_claim_valid,  // block taken by a book
     input  block_t                     i_claim_block,
     // ISSUE
-    input  logic                       i_room,         // the block queue can take one more
+    input  book_vec_t                  i_room,         // books that may take one more slot
     input  logic                       i_stall,
     output logic                       o_issue,
     output book_t                      o_book,
@@ -75,7 +75,7 @@ module qlb_sched_pick
       for (int b = 0; b < NUM_BLOCKS; b++) begin
         of_book[b] = (i_owner[b] == book_t'(u));
       end
-      book_has[u]   = |(eligible & of_book) && i_ready[u];
+      book_has[u]   = |(eligible & of_book) && i_ready[u] && i_room[u];
       book_later[u] = book_has[u] && (u > 32'(sel_book_r));
     end
 
@@ -121,18 +121,20 @@ module qlb_sched_pick
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       book_blocks[b] = i_owner_valid[b] && (i_owner[b] == sel_book_r);
     end
-    pick_set    = eligible & book_blocks;
-    pick_upper  = pick_set & after_r;
-    lower_set   = lower_any(pick_set);
+    pick_set = eligible & book_blocks;
+    pick_upper = pick_set & after_r;
+    lower_set = lower_any(pick_set);
     lower_upper = lower_any(pick_upper);
-    any_upper   = (pick_upper != '0);
-    pick_first  = any_upper ? (pick_upper & ~lower_upper) : (pick_set & ~lower_set);
-    pick_found  = (pick_set != '0);
+    any_upper = (pick_upper != '0);
+    pick_first = any_upper ? (pick_upper & ~lower_upper) : (pick_set & ~lower_set);
+    pick_found = (pick_set != '0);
 
-    issue = sel_valid_r && i_ready[sel_book_r] && pick_found && i_room && !i_stall;
+    issue = sel_valid_r && i_ready[sel_book_r] && pick_found && i_room[sel_book_r] && !i_stall;
 
-    // A selection that waits for queue room keeps its turn, so books alternate
-    hold = sel_valid_r && i_ready[sel_book_r] && pick_found && !issue;
+    // A selection that waits for a slot keeps its turn while no other book can
+    // take one, so books alternate
+    hold = sel_valid_r && i_ready[sel_book_r] && pick_found && !issue
+        && (i_stall || ((book_has & ~(book_vec_t'(1) << sel_book_r)) == '0));
 
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       after_nxt[b] = after_r[b];

@@ -5,7 +5,7 @@ package qlb_sched_pkg;
   // SIZES
   localparam int UNION_W = 16;  // upper bits of ln S kept in block window unions
   localparam int BOUND_W = 12;  // upper bits of ln S kept in block rail bounds
-  localparam int BLKQ_DEPTH = 4;  // scanned blocks waiting for the dispatcher
+  localparam int BLKQ_DEPTH = 4;  // dispatcher slots for scanned blocks
   localparam int PRM_GUARD = 4;  // dispatch cycles a parameter write waits behind
   localparam int CREDIT_W = $clog2(DLT_FIFO_DEPTH + 1);
   localparam int LANE_DEPTH = 12;  // younger dispatches a lane can hold when a result returns

@@ -40,8 +40,9 @@ module qlb_sched_scan
     input  logic                         i_win_wr_bank,
     input  strike_t                      i_win_wr_strike,
     input  strike_win_t                  i_win_wr,
-    // BLOCK QUEUE
+    // BLOCK SLOTS
     input  logic                         i_pop,
+    input  book_vec_t                    i_slot_books,     // books that hold a slot
     output logic                         o_push,
     output blk_entry_t                   o_entry
 );
@@ -69,26 +70,24 @@ module qlb_sched_scan
     return (ab > cd) ? ab : cd;
   endfunction
 
-  logic   [NUM_BLOCKS-1:0] cand;
-  logic   [NUM_BLOCKS-1:0] loose;
-  logic                    read_go;
-  block_t                  read_block;
-  book_t                   read_book;
-  logic                    bound_valid;
-  block_t                  bound_block;
-  bound_t                  bound_lo;
-  bound_t                  bound_hi;
-  logic                    issue;
-  book_t                   pick_book;
-  block_t                  pick_block;
-  logic                    pick_force;
-  logic   [     RES_W-1:0] res_r;
-  logic                    room;
-  logic                    drop;
-  block_t                  win_block;
-
-  assign room      = res_r < RES_W'(BLKQ_DEPTH);
-  assign win_block = i_win_wr_strike[STRIKE_W-1:BSTRIKE_W];
+  logic      [NUM_BLOCKS-1:0] cand;
+  logic      [NUM_BLOCKS-1:0] loose;
+  logic                       read_go;
+  block_t                     read_block;
+  book_t                      read_book;
+  logic                       bound_valid;
+  block_t                     bound_block;
+  bound_t                     bound_lo;
+  bound_t                     bound_hi;
+  logic                       issue;
+  book_t                      pick_book;
+  block_t                     pick_block;
+  logic                       pick_force;
+  logic      [     RES_W-1:0] res_r;
+  book_vec_t                  held_books;
+  book_vec_t                  room;
+  logic                       drop;
+  block_t                     win_block;
 
   // CANDIDATES
   qlb_sched_cand u_cand (
@@ -225,6 +224,21 @@ module qlb_sched_scan
       rd_ln_s_r  <= i_ln_s[pick_book];
     end
   end
+
+  // SLOT ROOM
+  // The last free slot is kept for a book that holds none, so that a new
+  // refresh finds one beside the blocks of another book.
+  always_comb begin
+    held_books = i_slot_books;
+    if (rd_valid_r) begin
+      held_books[rd_book_r] = 1'b1;
+    end
+    for (int u = 0; u < NUM_BOOKS; u++) begin
+      room[u] = (res_r < RES_W'(BLKQ_DEPTH - 1)) || ((res_r < RES_W'(BLKQ_DEPTH)) && !held_books[u]);
+    end
+  end
+
+  assign win_block = i_win_wr_strike[STRIKE_W-1:BSTRIKE_W];
 
   // WINDOW RAMS
   // One RAM per strike position reads a whole block in one cycle

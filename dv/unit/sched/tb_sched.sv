@@ -196,11 +196,8 @@ module tb_sched;
   mid_token_t token_next;
   bit         token_pending;
 
-  // Block order of the dispatches, for the arbitration check
-  int         block_seq_book                                            [$];
-  int         block_seq_block                                           [$];
-  int         last_disp_block = -1;
-  int         last_disp_book = -1;
+  // Book of every dispatch, for the arbitration check
+  int         disp_seq_book                                             [$];
   int         first_disp_cycle;
   int         last_disp_cycle;
   bit         timing_on;
@@ -325,14 +322,7 @@ module tb_sched;
             dispatch.lane[0].strike / BLOCK_STRIKES == dispatch.lane[1].strike / BLOCK_STRIKES,
             "lanes of one dispatch from two blocks");
       end
-      blk = dispatch.lane[0].valid ? int'(dispatch.lane[0].strike) / BLOCK_STRIKES
-          : int'(dispatch.lane[1].strike) / BLOCK_STRIKES;
-      if (blk != last_disp_block || int'(dispatch.book) != last_disp_book) begin
-        block_seq_book.push_back(int'(dispatch.book));
-        block_seq_block.push_back(blk);
-      end
-      last_disp_block = blk;
-      last_disp_book  = int'(dispatch.book);
+      disp_seq_book.push_back(int'(dispatch.book));
       if (timing_on && first_disp_cycle < 0) first_disp_cycle = cyc;
       last_disp_cycle = cyc;
       if (!first_of_stamp.exists(stamp_key(dispatch.book, dispatch.stamp))) begin
@@ -1064,6 +1054,7 @@ module tb_sched;
   // token to the dispatch, as for the first mid of a chain on an idle engine.
   localparam int SCHED_SHARE = 6;
   localparam int RAIL_BLOCKS = (NUM_BLOCKS >= 16) ? 16 : NUM_BLOCKS;
+  localparam int SHARED_BLOCKS = (NUM_BLOCKS >= CHAIN_BLOCKS + 2) ? 2 : 1;  // of the second book
 
   // Cycles from a token to the first and last dispatch of its stamp
   function automatic int first_wait(int book, seq_t stamp, int start);
@@ -1071,6 +1062,10 @@ module tb_sched;
         first_of_stamp[stamp_key(book, stamp)] - start : -1;
   endfunction
 
+  function automatic int last_wait(int book, seq_t stamp, int start);
+    return last_of_stamp.exists(stamp_key(book, stamp)) ?
+        last_of_stamp[stamp_key(book, stamp)] - start : -1;
+  endfunction
 
   // Blocks whose strikes sit at both rails ahead of one near the money, so that
   // every block's union holds the mid while only the last block is dirty
@@ -1138,6 +1133,147 @@ module tb_sched;
       end
     end
     check(bound_checks > 0, "rail bounds were never checked");
+  endtask
+
+  // A refresh starts while another book's whole chain is being dispatched
+  task automatic case_shared_lanes(inout int tag);
+    mask_t full_mask;
+    int    worst;
+    int    worst_last;
+    full_mask = '1;
+    reset_dut();
+    for (int s = 0; s < CHAIN_STRIKES + SHARED_BLOCKS * BLOCK_STRIKES; s++) begin
+      for (int k = 0; k < 2; k++) host_write(s, k[0], base_ln - 2 * ONE, base_ln + 2 * ONE, 1'b1,
+                                             1'b1);
+    end
+    for (int b = 0; b < CHAIN_BLOCKS; b++) begin
+      push_cmd(SCMD_ADD_BLOCK, 0, b * BLOCK_STRIKES, full_mask, 1'b1, '0, tag++);
+      flush_cmds(0);
+    end
+    for (int b = 0; b < SHARED_BLOCKS; b++) begin
+      push_cmd(SCMD_ADD_BLOCK, 1, (CHAIN_BLOCKS + b) * BLOCK_STRIKES, full_mask, 1'b1, '0, tag++);
+      flush_cmds(1);
+    end
+    mid(0, base_ln);
+    mid(1, base_ln);
+    quiesce();
+    check_final("shared lanes setup");
+
+    worst = 0;
+    worst_last = 0;
+    for (int spacing = 3; spacing <= CHAIN_STRIKES / 2 + 8; spacing += 3) begin
+      seq_t stamp0;
+      seq_t stamp1;
+      int   start0;
+      int   start1;
+      stamp0 = feed_seq[feed_of(0)] + 1;
+      stamp1 = feed_seq[feed_of(1)] + 1;
+      start0 = cyc + 1;
+      mid(0, base_ln + ln_t'(spacing) * 16);
+      idle(spacing - 3);
+      start1 = cyc + 1;
+      mid(1, base_ln - ln_t'(spacing) * 16);
+      quiesce();
+      if (first_wait(1, stamp1, start1) > worst) worst = first_wait(1, stamp1, start1);
+      if (last_wait(0, stamp0, start0) > worst_last) worst_last = last_wait(0, stamp0, start0);
+      check(first_wait(1, stamp1, start1) >= 0 && first_wait(1, stamp1, start1) <= SCHED_SHARE,
+            $sformatf("shared lanes %0d: first dispatch of book 1 %0d cycles after its token",
+                      spacing, first_wait(1, stamp1, start1)));
+      check(dispatched_with(stamp0, 0, CHAIN_STRIKES) == CHAIN_STRIKES, $sformatf(
+            "shared lanes %0d: %0d of %0d strikes of book 0 dispatched", spacing,
+            dispatched_with(stamp0, 0, CHAIN_STRIKES), CHAIN_STRIKES));
+      check_final($sformatf("shared lanes %0d", spacing));
+    end
+    $display("shared lanes: first dispatch of the second book at most %0d cycles after its token,",
+             worst);
+    $display("  last dispatch of a %0d-strike chain at most %0d cycles after its token",
+             CHAIN_STRIKES, worst_last);
+  endtask
+
+  // One book moves its mid in every slot while the other refreshes its chain.
+  // Neither the other book's first dispatch nor its whole chain may starve.
+  task automatic case_busy_book(inout int tag);
+    seq_t stamp0;
+    int   start0;
+    int   first0;
+    int   last0;
+    int   count0;
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 30 + 20 * round; i++) begin
+        send_token(1, 1'b1, 1'b1, base_ln + ln_t'((i % 2 == 0) ? ONE / 8 : -ONE / 8) + ln_t'(i),
+                   stale_vec(), 0, 0, -1, 1'b1);
+      end
+      stamp0 = feed_seq[feed_of(0)] + 1;
+      start0 = cyc + 1;
+      send_token(0, 1'b1, 1'b1, base_ln + ln_t'(round + 1) * ONE / 32, stale_vec(), 0, 0, -1,
+                 1'b1);
+      for (int i = 0; i < 2 * CHAIN_STRIKES; i++) begin
+        send_token(1, 1'b1, 1'b1, base_ln + ln_t'((i % 2 == 0) ? -ONE / 8 : ONE / 8) - ln_t'(i),
+                   stale_vec(), 0, 0, -1, 1'b1);
+      end
+      // Book 1 has kept moving for twice the chain's pair count, so book 0's
+      // chain must be out by now, taken before the lanes go quiet
+      first0 = first_wait(0, stamp0, start0);
+      last0  = last_wait(0, stamp0, start0);
+      count0 = dispatched_with(stamp0, 0, CHAIN_STRIKES);
+      quiesce();
+      $display("busy book %0d: other book's first dispatch %0d cycles, last %0d cycles", round,
+               first0, last0);
+      check(first0 >= 0 && first0 <= SCHED_SHARE, $sformatf(
+            "busy book %0d: first dispatch of book 0 after %0d cycles", round, first0));
+      check(count0 == CHAIN_STRIKES && last0 <= SCHED_SHARE + 2 * CHAIN_STRIKES, $sformatf(
+            "busy book %0d: %0d of %0d strikes of book 0, last after %0d cycles", round, count0,
+            CHAIN_STRIKES, last0));
+      check_final($sformatf("busy book %0d", round));
+    end
+  endtask
+
+  // A third book starts while two others hold every slot. It waits until one
+  // of their blocks is done, at most two blocks' pairs in turn, and then for
+  // its turn among the three.
+  task automatic case_third_book(inout int tag);
+    mask_t full_mask;
+    int    worst;
+    full_mask = '1;
+    reset_dut();
+    for (int s = 0; s < CHAIN_STRIKES + 4 * BLOCK_STRIKES; s++) begin
+      for (int k = 0; k < 2; k++) host_write(s, k[0], base_ln - 2 * ONE, base_ln + 2 * ONE, 1'b1,
+                                             1'b1);
+    end
+    for (int b = 0; b < CHAIN_BLOCKS; b++) begin
+      push_cmd(SCMD_ADD_BLOCK, 0, b * BLOCK_STRIKES, full_mask, 1'b1, '0, tag++);
+      flush_cmds(0);
+    end
+    for (int u = 1; u <= 2; u++) begin
+      for (int b = 0; b < 2; b++) begin
+        push_cmd(SCMD_ADD_BLOCK, u, (CHAIN_BLOCKS + 2 * (u - 1) + b) * BLOCK_STRIKES, full_mask,
+                 1'b1, '0, tag++);
+        flush_cmds(u);
+      end
+    end
+    for (int u = 0; u <= 2; u++) mid(u, base_ln);
+    quiesce();
+    check_final("third book setup");
+
+    worst = 0;
+    for (int spacing = 3; spacing <= 30; spacing += 3) begin
+      seq_t stamp2;
+      int   start2;
+      mid(0, base_ln + ln_t'(spacing) * 16);
+      mid(1, base_ln - ln_t'(spacing) * 16);
+      idle(spacing - 3);
+      stamp2 = feed_seq[feed_of(2)] + 1;
+      start2 = cyc + 1;
+      mid(2, base_ln + ln_t'(spacing) * 8);
+      quiesce();
+      if (first_wait(2, stamp2, start2) > worst) worst = first_wait(2, stamp2, start2);
+      check(first_wait(2, stamp2, start2) >= 0
+            && first_wait(2, stamp2, start2) <= SCHED_SHARE + BLOCK_STRIKES + 4, $sformatf(
+            "third book %0d: first dispatch %0d cycles after its token", spacing,
+            first_wait(2, stamp2, start2)));
+      check_final($sformatf("third book %0d", spacing));
+    end
+    $display("third book: first dispatch at most %0d cycles after its token", worst);
   endtask
 
   initial begin
@@ -1257,14 +1393,16 @@ module tb_sched;
     end
 
     // ROUND ROBIN
-    // Both chains refresh at once, and their blocks must alternate
+    // Both chains refresh at once, and the books take the lanes pair by pair.
+    // A book's next block reaches a slot within 3 cycles of its last one
+    // leaving, so the other book runs alone for at most 3 dispatches.
     begin
       int first;
-      int alternation_bad;
+      int run;
+      int longest;
       int last0;
       int last1;
-      first = block_seq_book.size();
-      last_disp_block = -1;
+      first = disp_seq_book.size();
       // A swap dirties every strike of a chain
       push_cmd(SCMD_BANK_SWAP, 0, 0, '0, 1'b1, '0, tag++);
       push_cmd(SCMD_BANK_SWAP, 1, 0, '0, 1'b1, '0, tag++);
@@ -1273,21 +1411,25 @@ module tb_sched;
       quiesce();
       last0 = -1;
       last1 = -1;
-      for (int i = first; i < block_seq_book.size(); i++) begin
-        if (block_seq_book[i] == 0) last0 = i;
-        if (block_seq_book[i] == 1) last1 = i;
+      for (int i = first; i < disp_seq_book.size(); i++) begin
+        if (disp_seq_book[i] == 0) last0 = i;
+        if (disp_seq_book[i] == 1) last1 = i;
       end
-      // Book 1 joins two cycles after book 0, so alternation starts at its first block
-      alternation_bad = 0;
-      while (first < block_seq_book.size() && block_seq_book[first] != 1) first++;
+      // Book 1 joins two cycles after book 0, so the turns start at its first pair
+      while (first < disp_seq_book.size() && disp_seq_book[first] != 1) first++;
+      run = 1;
+      longest = 1;
       for (int i = first + 1; i <= ((last0 < last1) ? last0 : last1); i++) begin
-        if (block_seq_book[i] == block_seq_book[i-1]) alternation_bad++;
+        run = (disp_seq_book[i] == disp_seq_book[i-1]) ? run + 1 : 1;
+        if (run > longest) longest = run;
       end
+      $display("round robin: %0d dispatches in turns, at most %0d of one book in a row",
+               ((last0 < last1) ? last0 : last1) - first + 1, longest);
       check(last0 >= 0 && last1 >= first, "both chains refreshed after the swaps");
-      check(alternation_bad == 0, $sformatf("round robin broken %0d times", alternation_bad));
+      check(longest <= 3, $sformatf("round robin: %0d dispatches of one book in a row", longest));
       if (CHAIN_BLOCKS > 1) begin
-        check(((last0 < last1) ? last0 : last1) - first >= CHAIN_BLOCKS - 1, $sformatf(
-              "round robin seen over %0d blocks", ((last0 < last1) ? last0 : last1) - first));
+        check(((last0 < last1) ? last0 : last1) - first >= CHAIN_STRIKES / 2 - 1, $sformatf(
+              "round robin seen over %0d dispatches", ((last0 < last1) ? last0 : last1) - first));
       end
       check(active_bank[0] && active_bank[1] && gen[0] == 1 && gen[1] == 1,
             "bank and generation after the swaps");
@@ -1492,6 +1634,9 @@ module tb_sched;
     case_dropped(tag);
     case_readd(tag);
     case_rail_blocks(tag);
+    case_shared_lanes(tag);
+    case_busy_book(tag);
+    if (NUM_BOOKS >= 3) case_third_book(tag);
 
     $display("%0d dispatches, %0d strike events, %0d commands applied (%0d refused)", disp_count,
              evt_count, expect_done, expect_rej);

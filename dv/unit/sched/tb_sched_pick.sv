@@ -34,7 +34,7 @@ module tb_sched_pick;
       .i_rearm_force(1'b0),
       .i_claim_valid(1'b0),
       .i_claim_block('0),
-      .i_room       (room),
+      .i_room       ({NUM_BOOKS{room}}),
       .i_stall      (1'b0),
       .o_issue      (issue),
       .o_book       (issue_book),
