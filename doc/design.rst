@@ -170,13 +170,32 @@ Scheduler and lanes
 -------------------
 
 Strikes sit in blocks of 16. Each block keeps, per bank, the union of its
-strikes' windows rounded outward to 16 bits and the flags of its strikes' rail
-states, so the scan compares ln S against every block of a chain in one cycle
-and reads only blocks that can hold a dirty strike. A block is read when ln S
-lies in its union, when one of its strikes is at no rail, when ln S lies above
-the union and a strike is at the low rail, or when it lies below the union and
-a strike is at the high rail. A dispatch sets a strike's
-rail to none. A result sets it again only when no younger dispatch of the
+strikes' windows rounded outward to 16 bits, two rail bounds and the flags of
+its strikes' rail states, so the scan compares ln S against every block of a
+chain in one cycle and reads only blocks that can hold a dirty strike. A
+strike at the low rail is dirty only while ln S is at or above its lo, and one
+at the high rail only while ln S is at or below its hi. The low bound is the
+lowest lo of the block's strikes at the low rail in the owner's active bank,
+and the high bound the highest hi of those at the high rail, both kept in
+their upper 12 bits. A block is read when one of its strikes is at no rail,
+when a strike is at the low rail and ln S is at or above both the union's lo
+and the low bound, or when a strike is at the high rail and ln S is at or
+below both the union's hi and the high bound. A block whose strikes all sit at
+rails away from the mid is therefore skipped even when its union holds ln S.
+
+The bounds must never be tighter than the strikes they cover. A rail result
+of a strike of the block, a claim of the block and a bank swap of its owner
+each open the bound they can break (to the full range) and mark the block
+loose. The scan reads a loose block again in a cycle in which the pick issues
+nothing, and every scan read also counts. The exact bounds are taken from the
+windows and rail states of the read over the read stage and two more
+registers, and written three cycles after the read. The write is dropped when
+the block was claimed, its owner swapped banks or a rail result of the block
+returned in between, and an opening in the write's own cycle wins over it.
+Host writes cannot move a bound, because a window of the active bank is
+refused while its strike is in a chain.
+
+A dispatch sets a strike's rail to none. A result sets it again only when no younger dispatch of the
 strike is in its lane, which the scheduler reads from a history of its own
 last 12 dispatches. A strike add or removal drops every result of that strike
 still in the lanes, and the first dispatch after an add forces its result out.
@@ -193,16 +212,33 @@ bank. The copy takes the book's next value in the cycle that a token loads a
 new ln S, a swap flips the bank or a command hands the block to a book. Each
 block then compares against its own copy and none selects among the books.
 
-The book arbiter grants the next book with work after the last one granted. In
-the next cycle the pick takes the first eligible block of that book after its
-last pick, wrapping. A flag on each block records whether it lies after its
-book's last pick. The pick is two prefix ORs over the 256 blocks, one over the
-flagged blocks and one over all of them, and the prefix that finds the pick
-also gives the book's new flags. A host write waits for dispatches of its
-strike and bank in the last PRM_GUARD cycles. A dispatch in the write's own
-cycle is not checked, because its lane reads the parameters in the next cycle
-and sees no write from that cycle. The scan stalls while a window write is held
-at the port.
+The book arbiter grants the next book with work and slot room after the last
+one granted. In the next cycle the pick takes the first eligible block of that
+book after its last pick, wrapping. A flag on each block records whether it
+lies after its book's last pick. The pick is two prefix ORs over the 256
+blocks, one over the flagged blocks and one over all of them, and the prefix
+that finds the pick also gives the book's new flags.
+
+A scanned block with dirty strikes waits in one of BLKQ_DEPTH = 4 slots, which
+keeps its book, its block and the strikes still to go. The dispatcher sends
+one pair a cycle from the current slot, and the books with slots take the
+lanes in turn, one pair each. The next slot is the oldest slot of the first
+book after the current one, wrapping, with the current book last, so two
+books alternate pair by pair and a single book keeps its slot until the block
+is done. A new refresh's first pair therefore waits behind at most one pair
+of each other book with a slot. The choice is made from registered state for
+the next cycle, and the pop and push of the cycle only select between
+precomputed results, so the current slot is read through a 4-way mux as the
+head of a FIFO would be. The slots are reserved at the pick, and the last free
+one is kept for a book that holds no slot, so a book with a refresh in
+progress holds at most three and a new refresh finds a slot beside it. A
+third book that starts while two others hold every slot waits until one of
+their blocks is done.
+
+A host write waits for dispatches of its strike and bank in the last
+PRM_GUARD cycles. A dispatch in the write's own cycle is not checked, because
+its lane reads the parameters in the next cycle and sees no write from that
+cycle. The scan stalls while a window write is held at the port.
 
 Delta lanes
 -----------

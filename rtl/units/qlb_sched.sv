@@ -81,6 +81,8 @@ module qlb_sched
   logic        [ NUM_BLOCKS-1:0] any_none;
   logic        [ NUM_BLOCKS-1:0] any_low;
   logic        [ NUM_BLOCKS-1:0] any_high;
+  logic        [ NUM_BLOCKS-1:0] set_low;
+  logic        [ NUM_BLOCKS-1:0] set_high;
   logic                          add_valid;
   block_t                        add_block;
 
@@ -88,6 +90,7 @@ module qlb_sched
   logic                          blk_push;
   blk_entry_t                    blk_entry;
   logic                          blk_pop;
+  book_vec_t                     slot_books;
   logic                          rearm_valid;
   block_t                        rearm_block;
   logic                          rearm_force;
@@ -300,7 +303,9 @@ module qlb_sched
       .o_rail      (strike_rail),
       .o_any_none  (any_none),
       .o_any_low   (any_low),
-      .o_any_high  (any_high)
+      .o_any_high  (any_high),
+      .o_set_low   (set_low),
+      .o_set_high  (set_high)
   );
 
   // HOST WRITES
@@ -384,12 +389,15 @@ module qlb_sched
       .i_any_none     (any_none),
       .i_any_low      (any_low),
       .i_any_high     (any_high),
+      .i_set_low      (set_low),
+      .i_set_high     (set_high),
       .i_win_busy     (win_busy),
       .i_win_wr_valid (win_wr),
       .i_win_wr_bank  (i_prm_wr.bank),
       .i_win_wr_strike(i_prm_wr.strike),
       .i_win_wr       (i_prm_wr.win),
       .i_pop          (blk_pop),
+      .i_slot_books   (slot_books),
       .o_push         (blk_push),
       .o_entry        (blk_entry)
   );
@@ -401,6 +409,7 @@ module qlb_sched
       .i_push        (blk_push),
       .i_entry       (blk_entry),
       .o_pop         (blk_pop),
+      .o_slot_books  (slot_books),
       .i_block       (block_state),
       .i_owner_valid (owner_valid_r),
       .i_owner       (owner_r),
