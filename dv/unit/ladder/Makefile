@@ -34,6 +34,17 @@ $(BUILD)/%/tb_slide: $(RTL) tb_qlb_ladder_slide.sv tb.f
 run_%: $(BUILD)/%/tb $(BUILD)/%/tb_slide
 	$< $(SIM_ARGS)
 	$(BUILD)/$*/tb_slide +verilator+rand+reset+2 +seed=$(SEED)
+	$(MAKE) --no-print-directory fold_check_$*
+
+# A walk that loses a level's rebuild must end the slide test at the ladder's
+# fold check, with its message, and never pass
+fold_check_%: $(BUILD)/%/tb_slide
+	@log=$(BUILD)/$*/wrong_fold.log; \
+	if $< +verilator+rand+reset+2 +seed=$(SEED) +wrong_fold > $$log 2>&1; then \
+	  tail -5 $$log; echo "fold check $*: a fold below zero was let through, failed"; exit 1; \
+	elif grep -q "qlb_ladder_side: fold left a negative level" $$log; then \
+	  echo "fold check $*: a fold below zero stopped the run, passed"; \
+	else tail -20 $$log; echo "fold check $*: run ended before the fold check, failed"; exit 1; fi
 
 # The slide test alone
 run_slide_%: $(BUILD)/%/tb_slide

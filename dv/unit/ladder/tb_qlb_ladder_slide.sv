@@ -10,6 +10,8 @@ module tb_qlb_ladder_slide;
   localparam int FLAG_SETTLE = 8;
   localparam int HISTORY = 8;  // cycles of level changes kept for rewinding
   localparam int START_LIMIT = 16;  // cycles a queued slide may wait with none active
+  localparam longint QTY_MAX = 64'h0000_0000_FFFF_FFFF;
+  localparam int TABLE_ORDERS = 2 * HALF_SETS * NUM_WAYS + CAM_DEPTH;  // sets and CAM full
 `ifdef QLB_SMALL
   localparam int RANDOM_ROUNDS = 6;
 `else
@@ -69,6 +71,7 @@ module tb_qlb_ladder_slide;
   int reports;
 
   int trace_from;  // cycle from which the testbench prints its slide events
+  bit wrong_fold;  // the walk drops a level's rebuild, which the fold check must catch
 
   function automatic void note(string text);
     if ((trace_from >= 0) && (cycle >= trace_from)) begin
@@ -566,6 +569,7 @@ module tb_qlb_ladder_slide;
   rb_add_t   walk_adds[$];
   longint    walk_base;
   bit        walk_done_owed;
+  longint    lost_price;  // ask price whose rebuild adds the walk drops, -1 for none
 
   function automatic bit walked(int book, longint id);
     return walk_active && (walk_book == book) && (walk_step_of(id) < walk_pos);
@@ -610,7 +614,8 @@ module tb_qlb_ladder_slide;
         entry.price = price_t'(order.price);
         entry.qty   = qty_t'(order.qty);
         if ((order.price >= slide[walk_book].enter_lo) && (order.price < slide[walk_book].enter_hi)
-            && slide[walk_book].build[order.side]) begin
+            && slide[walk_book].build[order.side]
+            && !((order.side == SIDE_ASK) && (order.price == lost_price))) begin
           walk_adds.push_back(entry);
         end
         if (((order.side == SIDE_BID) && (order.price >= walk_base + NUM_TICKS))
@@ -667,6 +672,7 @@ module tb_qlb_ladder_slide;
     int beyond;  // percent of adds beyond the window edge
     int one_side;  // every event on the bid side with price-moving modifies
     int target;  // book that the one-sided stream uses
+    int slide_event;  // percent of directed slides whose slot also carries an event
   } traffic_t;
 
   traffic_t traffic;
@@ -1393,7 +1399,8 @@ module tb_qlb_ladder_slide;
         instr: 5,
         beyond: 15,
         one_side: 0,
-        target: 0
+        target: 0,
+        slide_event: 90
     };
     return value;
   endfunction
@@ -1405,6 +1412,7 @@ module tb_qlb_ladder_slide;
     DIRECT_OPEN,   // instrument add with a window base
     DIRECT_ADD,    // one add event
     DIRECT_CLEAR,  // clear-book event
+    DIRECT_DELETE, // delete event of one order
     DIRECT_SLIDE   // slide command in a slot of the book
   } direct_e;
 
@@ -1412,7 +1420,8 @@ module tb_qlb_ladder_slide;
     direct_e kind;
     int      book;
     int      side;
-    longint  value;  // base, price or shift
+    longint  value;  // base, price, order ID or shift
+    longint  qty;    // of an add, 0 for a random one
   } direct_t;
 
   direct_t directs[$];
@@ -1452,7 +1461,7 @@ module tb_qlb_ladder_slide;
         longint id;
         id = next_id++;
         meta.beat = 1'b1;
-        insert_order(id, entry.book, entry.side, entry.value, pick_qty());
+        insert_order(id, entry.book, entry.side, entry.value, (entry.qty > 0) ? entry.qty : pick_qty());
         lop = make_lop(entry.book, entry.side, entry.value, orders[id].qty, 1, walked(entry.book, id));
         expect_op(lop);
       end
@@ -1461,10 +1470,19 @@ module tb_qlb_ladder_slide;
         meta.clear = 1'b1;
         empty_book(entry.book);
       end
+      DIRECT_DELETE: begin
+        order_t order;
+        order = orders[entry.value];
+        meta.beat = 1'b1;
+        lop = make_lop(entry.book, order.side, order.price, -order.qty, -1,
+                       walked(entry.book, entry.value));
+        expect_op(lop);
+        remove_order(entry.value);
+      end
       default: begin
         command_book_request = entry.book;
         make_command(feed, int'(entry.value), 1'b1);
-        if (chance(90)) begin
+        if (chance(traffic.slide_event)) begin
           meta.beat = 1'b1;
           make_event(entry.book);
         end
@@ -1536,8 +1554,9 @@ module tb_qlb_ladder_slide;
     run(8, 0);
   endtask
 
-  function automatic void direct(direct_e kind, int book, int side, longint value);
-    directs.push_back('{kind: kind, book: book, side: side, value: value});
+  function automatic void direct(direct_e kind, int book, int side, longint value,
+                                longint qty = 0);
+    directs.push_back('{kind: kind, book: book, side: side, value: value, qty: qty});
   endfunction
 
   task automatic wait_directs();
@@ -1618,6 +1637,8 @@ module tb_qlb_ladder_slide;
     if (!$value$plusargs("trace=%d", trace_from)) begin
       trace_from = -1;
     end
+    wrong_fold = $test$plusargs("wrong_fold");
+    lost_price = -1;
     void'($urandom(seed));
     cycle = 0;
     passed = 0;
@@ -1670,6 +1691,15 @@ module tb_qlb_ladder_slide;
       open_book(b, longint'(2 * NUM_TICKS + b * LEAF_BITS), 3 * LEAF_BITS);
     end
     drain(100);
+
+    // The walk loses the rebuild of a level whose orders are then deleted, so
+    // its fold goes below zero. The ladder's fold check must end the run there.
+    if (wrong_fold) begin
+      lost_price = top_price();
+      empty_fold_case();
+      fail("a fold below zero passed the fold check of the ladder");
+      $fatal(1, "qlb_ladder slide test failed");
+    end
 
     // Slide up with entering orders walked before and after events on them
     start_failed = failed;
@@ -1785,7 +1815,25 @@ module tb_qlb_ladder_slide;
     drain(20000);
     report_case("credits_withheld", start_failed, start_cycle);
 
+    // Walked orders deleted before their fold, which leaves an empty snapshot
+    start_failed = failed;
+    start_cycle = cycle;
+    empty_fold_case();
+    report_case("empty_fold", start_failed, start_cycle);
+
 `ifndef QLB_SMALL
+    // Every order the table holds at one level, from the walk alone
+    start_failed = failed;
+    start_cycle = cycle;
+    full_level_case();
+    report_case("full_level", start_failed, start_cycle);
+
+    // Every order the table holds at one level, mostly from quiet adds
+    start_failed = failed;
+    start_cycle = cycle;
+    full_quiet_case();
+    report_case("full_quiet", start_failed, start_cycle);
+
     // Full table entering on the bid side at one event every two cycles
     start_failed = failed;
     start_cycle = cycle;
@@ -1863,6 +1911,122 @@ module tb_qlb_ladder_slide;
              budget_walk_cycles, stat_folds - folds_before, budget_cycles);
     check(budget_cycles <= 140000, "budget slide over 140000 cycles");
     drain(20000);
+  endtask
+
+  // FOLDS AT THE LIMITS OF THE LEVEL WORD
+  // A full level reaches the top bits of both level fields. These cases keep
+  // to what the order table could hold, with the other books emptied.
+  function automatic traffic_t fold_traffic();
+    traffic_t value;
+    value = directed_traffic();
+    value.slide_event = 0;
+    return value;
+  endfunction
+
+  // Top entering ask level of a slide up by two leaf words from base 2 * NUM_TICKS
+  function automatic longint top_price();
+    return longint'(3 * NUM_TICKS + 2 * LEAF_BITS - 1);
+  endfunction
+
+  task automatic empty_other_books();
+    for (int b = 1; b < NUM_BOOKS; b++) begin
+      empty_on_next_slot(b);
+    end
+  endtask
+
+  task automatic delete_at(int book, int side, longint price);
+    foreach (book_ids[book][i]) begin
+      longint id;
+      id = book_ids[book][i];
+      if ((orders[id].side == side) && (orders[id].price == price)) begin
+        direct(DIRECT_DELETE, book, side, id);
+      end
+    end
+    wait_directs();
+  endtask
+
+  task automatic check_level(int book, int side, longint price, int want_count, longint want_qty,
+                             string what);
+    longint qty;
+    int     count;
+    level_at(book, side, price, cycle, qty, count);
+    check((count == want_count) && (qty == want_qty),
+          $sformatf("%s: level holds %0d orders and %0d, want %0d and %0d", what, count, qty,
+                    want_count, want_qty));
+  endtask
+
+  // Ask slide up past one order at each of the lowest entering levels. With
+  // the credits withheld, the folds use them all and the frontier waits at the
+  // next of these levels, below the top one, which stays quiet.
+  task automatic anchored_slide(int top_orders, longint qty);
+    int start;
+    traffic = fold_traffic();
+    open_book(0, longint'(2 * NUM_TICKS), 0);
+    for (int i = 0; i <= FOLD_CREDITS; i++) begin
+      direct(DIRECT_ADD, 0, SIDE_ASK, base[0] + NUM_TICKS + i, qty);
+    end
+    for (int i = 0; i < top_orders; i++) begin
+      direct(DIRECT_ADD, 0, SIDE_ASK, top_price(), qty);
+    end
+    wait_directs();
+    withhold = 1;
+    request_slide(0, 2 * LEAF_BITS);
+    start = cycle;
+    while (((slide[0].phase != SLIDE_AFTER) || (credits_out < FOLD_CREDITS))
+           && (cycle - start < 200000)) begin
+      @(negedge clk);
+    end
+    check((slide[0].phase == SLIDE_AFTER) && (credits_out == FOLD_CREDITS),
+          "folds below the top entering level did not take every credit");
+    check(!snapped[0][SIDE_ASK][tick_of(top_price())], "top entering level folded too early");
+  endtask
+
+  task automatic empty_fold_case();
+    anchored_slide(3, 0);
+    delete_at(0, SIDE_ASK, top_price());
+    check_level(0, SIDE_ASK, top_price(), 0, 0, "empty_fold");
+    drain(20000);
+    check(snapped[0][SIDE_ASK][tick_of(top_price())], "empty_fold: top entering level not folded");
+    traffic = directed_traffic();
+  endtask
+
+  task automatic full_level_case();
+    longint price;
+    traffic = fold_traffic();
+    empty_other_books();
+    open_book(0, longint'(2 * NUM_TICKS), 0);
+    price = base[0] + NUM_TICKS + 5;
+    for (int i = 0; i < TABLE_ORDERS; i++) begin
+      insert_order(next_id, 0, SIDE_ASK, price, QTY_MAX);
+      level_change(0, SIDE_ASK, price, QTY_MAX, 1);
+      next_id++;
+    end
+    check_level(0, SIDE_ASK, price, TABLE_ORDERS, longint'(TABLE_ORDERS) * QTY_MAX, "full_level");
+    request_slide(0, LEAF_BITS);
+    check(slide[0].phase != SLIDE_NONE, "full_level: slide refused");
+    drain(200000);
+    check(snapped[0][SIDE_ASK][tick_of(price)], "full_level: level not folded");
+    traffic = directed_traffic();
+  endtask
+
+  // The quiet sum, 20 walked orders deleted and the rest of the table added,
+  // passes 2^16 orders by itself, so the partial word has its top count bit
+  // set before the fold adds the rebuild.
+  task automatic full_quiet_case();
+    int adds;
+    empty_other_books();
+    anchored_slide(20, QTY_MAX);
+    delete_at(0, SIDE_ASK, top_price());
+    adds = TABLE_ORDERS - book_ids[0].size();
+    for (int i = 0; i < adds; i++) begin
+      direct(DIRECT_ADD, 0, SIDE_ASK, top_price(), QTY_MAX);
+    end
+    wait_directs();
+    check(adds - 20 >= (1 << 16), $sformatf("full_quiet: quiet sum of %0d orders", adds - 20));
+    check_level(0, SIDE_ASK, top_price(), adds, longint'(adds) * QTY_MAX, "full_quiet");
+    drain(20000);
+    check(snapped[0][SIDE_ASK][tick_of(top_price())], "full_quiet: top entering level not folded");
+    traffic = directed_traffic();
   endtask
 
 
