@@ -47,7 +47,13 @@ Slots and commands
 A book command rides in the slot of the event it precedes and only updates
 flops (subscription entry, epoch, window base), so it costs no slot of its
 own. Every slot leaves the book pipeline as a token to the scheduler, with the
-whole stale vector and the new ln S when the mid changed. A sched command waits
+whole stale vector and the new ln S when the mid changed. A book whose bests a
+fold or a window flag moves outside its own slots is marked, and the best
+tracker sends a bests-only token for it in a cycle that has no slot token,
+picked a cycle ahead by round robin. It skips the book of the token just sent
+and the books of the slot two cycles on, so two tokens of one book never meet
+in the mid unit, and a slot token of the book settles the mark. A bests-only
+token applies no command. A sched command waits
 in its feed's FIFO in the scheduler and is applied by the token of its event.
 A block command updates all its strikes in the cycle the token is applied, in
 the scheduler and in both lanes, so the command FIFO drains at one command per

@@ -392,10 +392,11 @@ of another book's event. The block then takes the book's new bests to the mid
 and the scheduler as a slot of the book would. Such a bests update applies no
 command, counts nothing and changes no register. A refresh that it brings
 carries as its stamp the newest accepted sequence of the book's feed when the
-update is made, which is the sequence in the TUSER of the snapshot or
-completion beat of that fold unless another event of the feed is accepted
-within a few cycles of it. A slot of the book that comes before the update has
-gone out carries the new bests instead, with its own stamp.
+update is made. That is the sequence in the TUSER of the snapshot or
+completion beat that changed the bests, or a later one of the feed when events
+of the feed are accepted while the update waits for a cycle without a slot. A
+slot of the book that comes before the update has gone out carries the new
+bests instead, with its own stamp.
 
 A computed result is emitted if its call delta differs from the last one
 emitted for the strike, or if the strike has emitted nothing since it was
@@ -447,7 +448,9 @@ bank         76        bank the parameters came from
 
 A beat is sent only if at least one lane is valid, and a lane that is not
 valid is zero. The stamp of a refresh is the sequence of the accepted event in
-whose slot the new ln S, the command or the stale clear arrived.
+whose slot the new ln S, the command or the stale clear arrived, or for a
+refresh that a bests update brings, the stamp given in When a strike is
+refreshed.
 
 Latency and throughput
 ----------------------
