@@ -175,6 +175,43 @@ def case_latency_shared_lanes():
     return case
 
 
+def case_latency_three_books():
+    case = Case('latency_three_books')
+    own_ranges(case)
+    rng = random.Random(31744)
+    centre = 10240
+    books = [(book, book, 0xB00 + book, 8192) for book in range(4)]
+    bind(case, books)
+    for feed, book, instr, _ in books:
+        case.add(instr, BID, 1, centre - 10, 5, feed=feed)
+        case.add(instr, ASK, 2, centre + 10, 5, feed=feed)
+    case.quiet()
+    long_chains = [list(range(256 * book, 256 * (book + 1))) for book in range(3)]
+    short = list(range(768, 800))
+    for book, strikes in enumerate(long_chains):
+        chain(case, book, book, near_chain(rng, strikes, 2 * centre, (0.02, 0.06)), unsub_filler(case, book))
+    chain(case, 3, 3, near_chain(rng, short, 2 * centre, (0.02, 0.06)), unsub_filler(case, 3))
+    case.idle(SETTLE)
+
+    def every_strike(book, strikes):
+        record = case.pending[book]
+        assert record['exact'] and sorted(record['emitted']) == strikes, f'{case.name}: book {book} refresh'
+
+    # Q between runs, because three 256-strike chains in turn outlast the model's settle time
+    step = 0
+    for others in (1, 2, 3):
+        case.note(f'book 3 moves while {others} other books refresh 256 strikes')
+        for gap in (0, 4, 10, 30, 60, 120):
+            step += 1
+            for book in range(others):
+                case.modify(0xB00 + book, 1, centre - 10 + (8 if step % 2 else 0), 5, feed=book)
+                every_strike(book, long_chains[book])
+            case.modify(0xB03, 1, centre - 10 + (4 if step % 2 else 0), 5, feed=3, gap=gap, latency=(40, 170))
+            every_strike(3, short)
+            case.quiet()
+    return case
+
+
 # FOLD OF A FULL LEVEL
 
 def full_level(case, instr, count, qty):
@@ -233,4 +270,5 @@ def case_fold_full_level():
     return case
 
 
-PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks, case_latency_shared_lanes, case_fold_full_level]
+PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks, case_latency_shared_lanes, case_latency_three_books,
+              case_fold_full_level]
