@@ -56,7 +56,7 @@ def case_refresh_fold_mid():
     assert sorted(record['emitted']) == list(range(32)), 'a strike keeps its call at the new mid'
     assert all(model.strikes[k].last != before[k] for k in range(32))
     case.idle(FOLD_QUIET)
-    case.wait_slide(0, known=True)
+    case.wait_slide(0)
     case.quiet()
     assert case.known[0] and all(f'M {seq} {k}' in case.dlt for k in range(32))
     slide_registers(case, [0])

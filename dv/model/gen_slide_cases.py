@@ -5,6 +5,7 @@ from host import BCMD_DONE, GUARD, GUARD_CNT, IRQ_STATUS, SLIDE_CNT, SLIDE_STATU
 from qlb_model import ASK, BID, NUM_TICKS, call_delta
 
 SLIDE_LIMIT = 140000  # cycles from the slide's event beat to its completion record
+FOLD_GAP = 40  # idle cycles after the completion of a book whose fold deltas are known
 
 
 # CASE WRITER WITH SLIDES
@@ -133,7 +134,7 @@ class SlideCase(Case):
         return self.host.slide(feed, book, self.next_tag() if tag is None else tag, shift,
                                seq=self.next_seq[feed] if seq is None else seq)
 
-    def wait_slide(self, book, limit=SLIDE_LIMIT, known=False):
+    def wait_slide(self, book, limit=SLIDE_LIMIT):
         slide = self.model.books[book].slide
         assert slide is not None, f'{self.name}: book {book} has no slide to wait for'
         self.line(f'T {slide.feed} {slide.seq} {limit}')
@@ -142,22 +143,25 @@ class SlideCase(Case):
         self.running.remove(slide)
         self.history(slide)
         if book in self.holding:
-            self.fold_return(book, known)
+            self.fold_return(book)
 
     # The model applies the fold update of a waiting book when the case has waited for the
     # completion record, the latest point at which the wait can end. Its stamp is the newest
     # sequence of the feed, so the deltas are known only when no event of the feed came between
-    # the book's last slot and the fold. A case that asks for it with known then expects them
-    # and the book's final deltas, and otherwise the book stays unknown until its next slot. The
-    # model's slots take the folded levels at once, so it has computed these values already, and
-    # the update emits nothing further.
-    def fold_return(self, book, known):
+    # the book's last slot and the fold. The case then expects them and the book's final deltas,
+    # and otherwise the book stays unknown until its next slot. The model's slots take the
+    # folded levels at once, so it has computed these values already, and the update emits
+    # nothing further.
+    def fold_return(self, book):
         for record in self.model.fold_update(book, held=True):
             assert not record['emitted'], f'{self.name}: fold update of book {book} emits'
             self.allow(book, record['stamp'], [v for v in self.vlines if v['stamp'] == record['stamp']])
-        if known and book not in self.passed:
+        if book not in self.passed:
             self.returned.add(book)
             self.settled = False
+            # An event of the feed accepted within a few cycles of the completion record can
+            # still give the fold its stamp, so the feed is left idle before the next one.
+            self.idle(FOLD_GAP)
 
     def report(self, addr, limit, name):
         self.line(f'G {addr:x} {limit} {name}')
