@@ -162,10 +162,13 @@ The model applies the fold update when the case waits for the completion
 record, the latest point at which the wait can end. A refresh of a book that
 may wait stays pending until then. When no event of the book's feed was
 accepted after the book's last slot, the fold's stamp is that slot's
-sequence, however early the fold came. A case can then ask for the book's
-deltas to be known from the completion on (refresh_fold_mid does), and the
-refresh becomes exact and the book gets its ``F`` lines. In every other case
-the book stays unknown until its next slot, which gives no ``M`` lines.
+sequence, however early the fold came. The book's deltas are then known from
+the completion on, so the refresh becomes exact and the book gets its ``F``
+lines. An event of the feed accepted within a few cycles of the completion
+record can still give the fold its stamp, so the case leaves 40 idle cycles
+after the ``U`` line before the next event. When an event of the feed came
+after the book's last slot, the book stays unknown until its next slot, which
+gives no ``M`` lines.
 
 Expected error file (``CASE.err``)
 ----------------------------------
@@ -425,7 +428,7 @@ environment:
 * the host model does not keep quiet while a strike waits, so the bound
   checker drops a wait that a host push or write meets instead of assuming
   ``m_quiet``;
-* the small-build bound of 9 cycles does not hold at full size, so the bound
+* the small-build bound of 8 cycles does not hold at full size, so the bound
   checker runs with 2,112 cycles, the dispatch time of a 4,096-strike chain
   at two strikes a cycle plus 64. It finds a dirty strike that is never
   dispatched, not a late one;
@@ -719,6 +722,12 @@ latency_shared_lanes  book 0 with 256 strikes and book 1 with 32, sigma*sqrt(T)
                       cycles later (ten spacings, ``L`` line on book 1). Then
                       book 2 (64 strikes) moves its mid in each of 160 slots,
                       and book 1 moves at three points inside that run.
+latency_three_books   books 0, 1 and 2 with 256 strikes each and book 3 with 32,
+                      sigma*sqrt(T) from 0.02 to 0.06. One, two or three of the
+                      long chains are refreshed by bid moves in consecutive slots,
+                      and book 3's bid moves 0, 4, 10, 30, 60 and 120 cycles after
+                      the last of them (``L`` line on book 3 at 40 cycles, whatever
+                      the number of other refreshes).
 fold_full_level       65,536 asks of quantity 1 with IDs 0 to 65,535, 5 ticks
                       above the window of book 0, are folded by a slide of +64
                       into one snapshot of 65,536 lots and 65,536 orders. After a
@@ -729,6 +738,21 @@ fold_full_level       65,536 asks of quantity 1 with IDs 0 to 65,535, 5 ticks
 
 fold_full_level sends 131,095 events at one every 2 cycles, so it is among the
 longest cases and is listed in ``dv/tests/long_cases.txt``.
+
+latency_three_books fails on the current RTL and is listed in
+``dv/tests/known_issues.txt``. The interface note lets a refresh that starts
+while two or more other refreshes hold every dispatch slot wait up to 20
+cycles more, which the 40 cycles of use case 1 do not allow. On seed 1 the
+first delta of book 3 took the cycles below, by the number of other refreshes
+and the gap of book 3's ``E`` line after the last long chain's event.
+
+===============  =====  =====  ======  ======  ======  =======
+Other refreshes  Gap 0  Gap 4  Gap 10  Gap 30  Gap 60  Gap 120
+===============  =====  =====  ======  ======  ======  =======
+one              40     39     39      39      39      39
+two              41     39     39      40      40      40
+three            58     54     48      39      46      39
+===============  =====  =====  ======  ======  ======  =======
 
 Deliberate test bugs
 --------------------
@@ -1276,7 +1300,11 @@ Trace
        quantity and 64-bit feed sequence
      - release_fields, mid_sweep (prices near 2^32). Sequences of 2^63 and
        above are in release_sequence_top. The 17th bit of a level's order
-       count and bit 48 of its quantity are in fold_full_level.
+       count and bit 48 of its quantity are in fold_full_level, where the
+       ladder's fold check runs on both folds. ``make unit-ladder`` takes the
+       fold to the same limits (full_level, full_quiet and empty_fold), and
+       its run with a walk that drops a level's rebuild must stop at the
+       fold check.
    * - Opening: price-level and delta updates on two ports, each carrying the
        feed sequence that caused it
      - every case, because the level file and the V lines give the sequence of
@@ -1356,8 +1384,10 @@ Trace
      - L lines in deltas, restarts, dr5_rail_jump, dr6_swap_with_mid,
        dr9_last_block, swap_midrefresh, review_block_skip, review_gap_stale,
        unbalanced_chain, the soak cases, release_full_chain,
-       latency_rail_blocks (clean strikes ahead of the dirty ones) and
-       latency_shared_lanes (another book's refresh in the lanes)
+       latency_rail_blocks (clean strikes ahead of the dirty ones),
+       latency_shared_lanes (another book's refresh in the lanes) and
+       latency_three_books (two and three other refreshes in the lanes, a
+       listed known failure)
    * - Use case 2: no backpressure at one event every 2 cycles
      - S lines in random_books, dr1_named_commands, reconfig_load, mid_sweep,
        full_random, full_sequential, the slide and soak cases, and
