@@ -394,7 +394,9 @@ command, counts nothing and changes no register. A refresh that it brings
 carries as its stamp the newest accepted sequence of the book's feed when the
 update is made. That is the sequence in the TUSER of the snapshot or
 completion beat that changed the bests, or a later one of the feed when events
-of the feed are accepted while the update waits for a cycle without a slot. A
+of the feed are accepted while the update waits for a cycle without a slot.
+The wait is at most 72 cycles (4 cycles a book and 8 more), which an assertion
+checks in every simulation. A
 slot of the book that comes before the update has gone out carries the new
 bests instead, with its own stamp.
 
