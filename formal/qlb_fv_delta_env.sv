@@ -16,6 +16,7 @@ module qlb_fv_delta_env
 
   // TOKEN HISTORY
   logic                      token_r;  // a slot token in the last cycle
+  logic                      bests_r;  // a bests update in the last cycle
   book_vec_t                 books_r;  // books of the last cycle's token
   book_vec_t                 stale_r;
   logic      [NUM_FEEDS-1:0] seq_seen_r;
@@ -24,11 +25,13 @@ module qlb_fv_delta_env
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       token_r    <= 1'b0;
+      bests_r    <= 1'b0;
       books_r    <= '0;
       stale_r    <= '0;
       seq_seen_r <= '0;
     end else begin
       token_r <= i_token.valid && !i_token.bests_only;
+      bests_r <= i_token.valid && i_token.bests_only;
       books_r <= '0;
       if (i_token.valid && i_token.book_valid) begin
         books_r[i_token.book] <= 1'b1;
@@ -59,10 +62,20 @@ module qlb_fv_delta_env
   logic token_dropped;
   logic token_rises;
 
-  // Slot tokens come at most every other cycle. A bests update can take the
-  // cycle between, but never right after a token of its own book.
+  // Slot tokens come at most every other cycle, and a bests update can take
+  // the cycle between. The best tracker picks an update a cycle ahead and
+  // leaves out the books of the token before it and of the slot behind it, so
+  // no token follows a token of its own book.
   assign token_gap = !(i_token.valid && !i_token.bests_only && token_r)
-      && !(i_token.valid && i_token.bests_only && books_r[i_token.book]);
+      && !(i_token.valid && i_token.bests_only && books_r[i_token.book])
+      && !(i_token.valid && i_token.book_valid && bests_r && books_r[i_token.book])
+      && !(i_token.valid && i_token.clr_valid && bests_r && books_r[i_token.clr_book]);
+
+  // A bests update names its book with an accepted sequence and clears no book
+  logic bests_shape;
+
+  assign bests_shape = !(i_token.valid && i_token.bests_only)
+      || (i_token.book_valid && i_token.seq_ok && !i_token.clr_valid);
 
   always_comb begin
     token_feed = 1'b1;
@@ -129,6 +142,8 @@ module qlb_fv_delta_env
 
   m_token_gap :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) token_gap);
+  m_bests_shape :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) bests_shape);
   m_token_dropped :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) token_dropped);
   m_prm_held :

@@ -90,6 +90,7 @@ module qlb_sched
   logic                          blk_push;
   blk_entry_t                    blk_entry;
   logic                          blk_pop;
+  logic                          blk_merge;
   book_vec_t                     slot_books;
   logic                          rearm_valid;
   block_t                        rearm_block;
@@ -397,6 +398,7 @@ module qlb_sched
       .i_win_wr_strike(i_prm_wr.strike),
       .i_win_wr       (i_prm_wr.win),
       .i_pop          (blk_pop),
+      .i_merge        (blk_merge),
       .i_slot_books   (slot_books),
       .o_push         (blk_push),
       .o_entry        (blk_entry)
@@ -408,6 +410,7 @@ module qlb_sched
       .i_rst_n       (i_rst_n),
       .i_push        (blk_push),
       .i_entry       (blk_entry),
+      .o_merge       (blk_merge),
       .o_pop         (blk_pop),
       .o_slot_books  (slot_books),
       .i_block       (block_state),

@@ -8,6 +8,7 @@ module qlb_sched_disp
     // BLOCK SLOTS
     input  logic                        i_push,
     input  blk_entry_t                  i_entry,
+    output logic                        o_merge,         // pushed block joins its waiting slot
     output logic                        o_pop,
     output book_vec_t                   o_slot_books,    // books that hold a slot
     // STATE
@@ -130,6 +131,29 @@ module qlb_sched_disp
     o_rearm_force = head.force_all;
   end
 
+  // MERGE
+  // A block scanned again while an older scan of it waits adds its strikes to
+  // that slot and takes no slot of its own. A book that refreshes in quick
+  // succession then holds one slot a block, and the new strikes go out in the
+  // older scan's turn. A slot that leaves in this cycle is not joined.
+  slot_vec_t match;
+  slot_t     match_slot;
+  bmask_t    merge_base;
+
+  always_comb begin
+    match      = '0;
+    match_slot = '0;
+    for (int k = 0; k < BLKQ_DEPTH; k++) begin
+      match[k] = slot_valid_r[k] && (slot_r[k].block == i_entry.block)
+          && (slot_r[k].book == i_entry.book) && !(o_pop && (slot_t'(k) == cur_r));
+      if (match[k]) begin
+        match_slot = slot_t'(k);
+      end
+    end
+    o_merge    = i_push && (match != '0);
+    merge_base = ((match_slot == cur_r) && send) ? (head.mask & ~sent) : slot_r[match_slot].mask;
+  end
+
   // DISPATCH RECORD
   always_comb begin
     o_dispatch_nxt = '0;
@@ -199,8 +223,8 @@ module qlb_sched_disp
     end
 
     // A pushed block is the youngest, so it wins only on a smaller offset
-    take_push    = i_push && (!stay_any || (push_offset < stay_offset));
-    other_any    = stay_any || i_push;
+    take_push    = i_push && !o_merge && (!stay_any || (push_offset < stay_offset));
+    other_any    = stay_any || (i_push && !o_merge);
     other_slot   = take_push ? free_slot : stay_slot;
     other_offset = take_push ? push_offset : stay_offset;
 
@@ -223,7 +247,7 @@ module qlb_sched_disp
       if (o_pop) begin
         slot_valid_r[cur_r] <= 1'b0;
       end
-      if (i_push) begin
+      if (i_push && !o_merge) begin
         slot_valid_r[free_slot] <= 1'b1;
       end
       cur_r      <= cur_nxt;
@@ -237,7 +261,11 @@ module qlb_sched_disp
     if (send) begin
       slot_r[cur_r].mask <= head.mask & ~sent;
     end
-    if (i_push) begin
+    if (o_merge) begin
+      slot_r[match_slot].mask      <= merge_base | i_entry.mask;
+      slot_r[match_slot].force_all <= slot_r[match_slot].force_all | i_entry.force_all;
+    end
+    if (i_push && !o_merge) begin
       slot_r[free_slot] <= i_entry;
       for (int k = 0; k < BLKQ_DEPTH; k++) begin
         older_r[k][free_slot] <= 1'b1;
@@ -249,7 +277,8 @@ module qlb_sched_disp
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_slot_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !slot_valid_r[free_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push && !o_merge |-> !slot_valid_r[free_slot])
   else $error("qlb_sched_disp: block pushed with every slot taken");
 
   // The current slot is taken whenever any slot is
@@ -285,6 +314,10 @@ module qlb_sched_disp
       |-> (o_dispatch_nxt.lane[0].strike[STRIKE_W-1:BSTRIKE_W]
            == o_dispatch_nxt.lane[1].strike[STRIKE_W-1:BSTRIKE_W])
       && owned);
+
+  a_merge_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match))
+  else $error("qlb_sched_disp: a block waits in two slots");
 
   a_no_empty_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -42,6 +42,7 @@ module qlb_sched_scan
     input  strike_win_t                  i_win_wr,
     // BLOCK SLOTS
     input  logic                         i_pop,
+    input  logic                         i_merge,          // pushed block took no slot
     input  book_vec_t                    i_slot_books,     // books that hold a slot
     output logic                         o_push,
     output blk_entry_t                   o_entry
@@ -210,7 +211,7 @@ module qlb_sched_scan
       rd_valid_r <= 1'b0;
     end else begin
       rd_valid_r <= issue;
-      res_r      <= res_r + RES_W'(issue) - RES_W'(drop) - RES_W'(i_pop);
+      res_r      <= res_r + RES_W'(issue) - RES_W'(drop) - RES_W'(i_merge) - RES_W'(i_pop);
     end
   end
 

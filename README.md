@@ -219,7 +219,7 @@ results are those of `make formal` in the CI run on the final tree.
 | delta_bank | every parameter word a lane consumes is the newest accepted write of its dispatch's bank, fixed for its generation | qlb_sched and qlb_delta | bounded, depth 20 | pass, covers reached |
 | sched_order | the dispatch rules of a strike: stamp order, one book, forced first result, one delta a stamp | qlb_sched | bounded, depth 15 | pass, covers reached |
 | delta_stamp | each strike's stamps strictly increase at the delta port under those rules, backpressure free | qlb_delta | bounded, depth 21 | pass, cover reached |
-| sched_bound | a dirty strike is dispatched within 8 cycles of its refresh start | qlb_sched | bounded, depth 24 | pass, cover reaches exactly 8 |
+| sched_bound | a dirty strike is dispatched within 8 cycles of its refresh start | qlb_sched | bounded, depth 24 | pass, cover reaches 7, no wait of 8 within the depth |
 | delta_port | a result reaches the change filter 13 cycles after dispatch, and its beat leaves within 4(n + 1) cycles with ready once in 4 | qlb_delta | bounded, depth 25 | pass, covers reached |
 | cfg_count | every error counter saturates at 0xFFFFFFFF and clears on COUNTER_CLEAR, a count meeting a clear leaves 0, an IRQ source beats its clear, and o_irq is the enabled status | qlb_cfg | k-induction, depth 6 | pass, covers reached from reset and from a free state |
 | guard | a slot is left empty after GUARD slots without a free ladder cycle, and GUARD = 0 counts 256 | qlb_ladder_guard | k-induction, depth 6 | pass, covers reached |
