@@ -239,7 +239,10 @@ head of a FIFO would be. The slots are reserved at the pick, and the last free
 one is kept for a book that holds no slot, so a book with a refresh in
 progress holds at most three and a new refresh finds a slot beside it. A
 third book that starts while two others hold every slot waits until one of
-their blocks is done.
+their blocks is done. A block scanned again while an older scan of it still
+waits adds its strikes to that slot and hands its own reservation back, so a
+book holds at most one slot a block and a restart never queues a stale scan
+ahead of the new one.
 
 A host write waits for dispatches of its strike and bank in the last
 PRM_GUARD cycles. A dispatch in the write's own cycle is not checked, because

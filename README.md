@@ -346,6 +346,7 @@ says whether it misses one of the customer's requirements.
 | A side can report empty during a slide | yes, "top of book stays exact throughout" (use case 3), for the side being built | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. The flag tells the consumer that the side is not exact. |
 | A side's window flag can trail its last fold by two cycles | no, the interface note allows a waiting side until the completion record | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. |
 | Random order IDs fill the table before 65,536 orders | yes, 65,536 live orders, for random IDs | make capacity places 44,868 orders with random IDs and 65,568 with sequential IDs before the first refusal. An order can go only to its set in each half, and a set holds 4 ways, as the specified 16,384 sets of 4 ways and 32-entry CAM give. A refused add is counted as FULL and marks the book stale, as use case 4 asks. |
+| The first delta can take more than 40 cycles while two or more other books refresh | yes, the first delta within 40 cycles (use case 1), while two or more other books refresh | The two lanes take the books that hold dispatch slots in turn, a pair each, from 4 slots, one of them kept for a book that holds none. A book whose refresh starts beside one other refresh sends its first delta within 40 cycles (39 and 40 in latency_shared_lanes). A book that starts while two or more others hold every slot waits until one of their blocks is done: latency_three_books, a listed known failure, measured 41 cycles back to back with two other 256-strike refreshes and 58, 54, 48 and 46 cycles at 0, 4, 10 and 60 cycles behind three (make tb-test). The latency table of the interface note states the condition. |
 | Command reports rely on a fixed lag | no | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | Reserved sched kinds are accepted | no, the interface note reserves them | Kinds 5 to 7 of SCMD_PUSH are queued, do nothing and report status OK. |
 
@@ -377,6 +378,7 @@ says whether it misses one of the customer's requirements.
 | --- | --- | --- |
 | The netlist is tested on one case in Icarus only | no | `make xcheck-gl` runs `reduced_basic` on the netlist from X and judges every beat against the model and the RTL run, but the slide rules of the top-level checkers are not applied (that case has no slide), and the L, F and C rules are never exercised. The RTL run goes through the same Yosys front end as synthesis, so only the model check would catch a front-end fault common to both. `make gl-test` (Verilator on the netlist) did not finish elaborating an earlier 358,355-cell netlist in 50 minutes and was not run on this release. |
 | The four-state check runs at the reduced size, and on the RTL through Yosys | no | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
+| The proofs do not see a bests-only token with a repeated sequence | no | The proofs' environment takes every token's sequence as above the last of its feed, but a bests-only token carries the newest sequence of its book's feed again, so sched_order and delta_stamp see such tokens only with a new sequence. That a strike's stamps still strictly increase across the refresh it brings rests on the best tracker's rule that a fold changes a book's bests only by ending a side's wait, when the book has no mid, and on the top-level cases (refresh_fold_mid, soak_slides and the slide cases). The fold check of the ladder is not in any proof either, because the proofs read the RTL with its assertions for simulation left out, and it is tested by the ladder unit test and fold_full_level. |
 | The level proof does not reach a slide's folds | partly, the proof "a symbolic level's aggregate equals the sum of its live orders" is bounded and leaves out folds | `level` is bounded at 13 steps, the most that decides within the CI budget (step 13 alone ran over 10 minutes with yices, and bitwuzla and boolector were no faster). A slide accepted in the first slot is still in its walk at step 13, so rebuild adds, quiet sums and folds are checked only by the same checker bound into the testbench, which tracks every level of every case. Its cover task reaches a fold at step 25. No assumption removes a feature. |
 | Stamp order and the dirty-strike bound are each two proofs | no, together they give the stated bound | `sched_order` and `delta_stamp`, and `sched_bound` and `delta_port`, are joined at the dispatch port, because a run of qlb_sched and qlb_delta together did not reach a second beat of a strike within 5 minutes. `delta_bank` starts at the scheduler's host write port, because with qlb_cfg and its AXI4-Lite handshakes in the model its cover was not reached within 28 steps. The bound holds for a refresh that starts with the delta unit idle and no sched command queued, while the host is quiet (`m_quiet`), and is checked for refreshes that start by step 14. In the testbench the bound checker follows one strike a case (strike 0, or the one in the case's plusargs file) with the full-size bound of a 4,096-strike chain and does not count cycles in which the delta consumer holds the credits, so it finds a strike that is never dispatched, not a late one. The quiet cases keep the block idle long enough for it to fire, and a planted fault that never dispatches the followed strike fails both of them. |
 | Formal proofs that read internal signals | no | The best, commit, level, delta and cfg_count checkers read a few internal signals of their units through `bind`, so a rename there must be followed in the checker. The best proof cuts the level and snapshot FIFO storage, so the bests and flags of a beat at the level port are not in it. The commit proof takes the sequence verdict and subscription match from the slot, and a FULL refusal from the table's count. |
