@@ -560,6 +560,80 @@ every output. It also drove three outputs of the line unit from registers of
 their own and added messages to the top level's assertions. A request and an
 overlap take across 2^32 got a passing case (seq_carry_32).
 
+Faults found at the ports after the release
+-------------------------------------------
+
+Directed cases at ``qlb_top``'s ports after the release gave these. Each case
+fails on the release RTL and passes after its fix, except where the row says
+otherwise. The fixes changed the best tracker's tokens and the scheduler's
+block queue, and the scheduler's dispatch-bound proof on the merged design
+found the row of the three restarts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A book's ask leaves the window, a slide brings it back, and the fold of
+       that level ends the ask side's wait. The book's bests change with no
+       slot of the book, so no token reaches the mid unit and the scheduler,
+       and the deltas stay at the old mid until the book's next event.
+     - high
+     - The best tracker marks a book whose search result or window flags land
+       outside its own slots and sends a bests-only token for it in a cycle
+       without a slot token. The refresh is stamped with the newest accepted
+       sequence of the book's feed. A slide carried by another book's event
+       that leaves its book waiting clears that book's mid in its token.
+     - make tb-test (refresh_fold_mid, soak_slides), make unit-best
+   * - 65,536 orders of quantity 1 at one price enter the window in a slide.
+       The fold check read bit 16 of the count and bit 48 of the quantity as
+       signs and stopped the simulation at a legal fold.
+     - medium
+     - The check takes both fields as unsigned and asks that the folded level
+       hold no more orders than quantity and no more quantity than its orders
+       can carry. A planted negative fold in the ladder unit test still trips
+       it.
+     - make tb-test (fold_full_level), make unit-ladder (full_level,
+       full_quiet, empty_fold, the fold check)
+   * - 190 strikes at rails, K alternating between 4 times and a quarter of the
+       mid, ahead of two strikes near the money. Every block's window union
+       holds ln S, so the scan read twelve clean blocks first and the first
+       delta took 50 cycles (102 with 1,024 strikes).
+     - medium
+     - Each block also keeps the lowest lo of its strikes at the low rail and
+       the highest hi of those at the high rail, opened on every change that
+       can break them and made exact again by a rescan, and the scan reads a
+       block only if one of its strikes can be dirty.
+     - make tb-test (latency_rail_blocks), make unit-sched
+   * - One book's 256-strike refresh fills the 4-deep block queue, and a second
+       book's best moves. Its first block waits behind up to four blocks of the
+       first, and its first delta took 54 to 74 cycles.
+     - medium
+     - The queue became 4 dispatch slots that the books with slots take in
+       turn, one pair each, with the last free slot kept for a book that holds
+       none. With two or more other books refreshing, a new refresh can still
+       wait for a slot, which is a listed known issue.
+     - make tb-test (latency_shared_lanes, latency_three_books as a known
+       failure), make unit-sched
+   * - A book restarts three times in a row, each restart scanning its first
+       block into a slot with the old ln S, and the scan of the new ln S waits
+       behind them. A dirty strike was dispatched 9 cycles after its refresh
+       started, against the 8 that the proof states.
+     - medium
+     - A block scanned again while an older scan of it still waits adds its
+       strikes to that slot, so a book holds at most one slot a block. The
+       proof's environment also takes the best tracker's token rules.
+     - make formal-sched_bound, make unit-sched
+   * - The SDC gave the ports no minimum delay, so the tools took 444 ps for
+       hold too, and hold at the ports and unit boundaries was never checked.
+     - medium
+     - Minimum port delays model the neighbouring flop at the fast corner, and
+       the layout report gives the port slacks and fails on a negative one.
+     - make pnr-<unit> (see the layout notes)
+
 Runs behind the tables
 ----------------------
 

@@ -26,7 +26,7 @@ tested at the top level. "Requirement trace" in the testbench note names the
 cases of each requirement, and the few interface rules that the top-level host
 model cannot drive (write strobes, `o_irq`'s value, counter saturation) are
 tested by a unit testbench and two proofs. No data corruption or hang is known.
-Five known issues miss a requirement in part, each under a stated condition,
+Six known issues miss a requirement in part, each under a stated condition,
 and Known issues gives their figures:
 
 - the slide guard can stall the input when every slot carries a price-moving
@@ -34,9 +34,12 @@ and Known issues gives their figures:
 - a side being built by a slide reports empty, with its window flag, until its
   entering levels are exact;
 - random order IDs fill the table before 65,536 orders, at 44,868;
-- the block is timed at 450 MHz in ASAP7 before placement as a whole, with
-  265.9 ps of slack, but after routing for six units only, because the ladder
-  and the order table have no closed layout;
+- the first delta can take more than 40 cycles while two or more other books
+  refresh;
+- the block is timed at 450 MHz in ASAP7 before placement as a whole, but
+  after routing, with hold checked at the ports, for some units only, because
+  the ladder and the order table have no closed layout and four units, three
+  of them changed, have not been laid out again with minimum port delays;
 - the level proof is bounded at 13 steps and does not reach a slide's folds,
   which the same checker follows in every simulation instead.
 
@@ -44,14 +47,24 @@ and Known issues gives their figures:
 | --- | --- |
 | RTL | `rtl/qlb.f`: the eight units with their submodules, the package, the RAM wrapper and its ASAP7 mapping |
 | Interface | `doc/interface.rst` and the C header `sw/include/qlb_regs.h`, which `make lint-regs` checks against each other and against qlb_cfg |
-| Verification | the reference model, 76 top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
+| Verification | the reference model, 81 top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
 | Implementation | the ASAP7 synthesis and timing flow and the layout config of the reduced build |
 | Feed handler | `qlb_fh_top`, a block of its own with A/B line arbitration and gap recovery, whose event output drives the event input (see Feed handler) |
 
-Every figure under Measured results was measured on the release RTL of
-`qlb_top`. This tree changes it only in the order table's hierarchy, where the
-row pipeline became the module `qlb_ot_rows` beside the walk so that each can
-be laid out on its own, with the same logic.
+This tree changes the release RTL of `qlb_top` in four places:
+
+- the order table's row pipeline is the module `qlb_ot_rows` beside the walk,
+  with the same logic, so that each can be laid out on its own;
+- the best tracker sends a bests-only token for a book whose bests a fold or a
+  window flag moves outside its own slots, so a mid that a fold brings back is
+  refreshed at once (interface note, When a strike is refreshed);
+- the scheduler skips blocks whose rail strikes are clean for the mid, and its
+  block queue became four dispatch slots that the books take in turn, a pair
+  each, so a new refresh is not held behind another book's blocks;
+- the ladder's fold check reads a level's quantity and count as unsigned.
+
+The SDC also gained minimum port delays, so hold is checked at every port and
+unit boundary (see `syn/README.rst`, Constraints).
 
 ## Features
 
@@ -152,16 +165,14 @@ case files").
 
 ## Measured results
 
-Every figure below was measured by the target in its last column on the
-release tree, whose `qlb_top` RTL this tree keeps but for the order table's
-split into two modules (see Release 1.0). A Yosys equivalence check of the
-flattened order table, before against after the split, proved every point at
-the small and reduced sizes (run by hand, not a make target), and the
-top-level cases, the unit tests, the order table's proofs and its test bugs
-passed on the split. `make synth` was not run again on it. The CI run and
-the coverage, mutant and proof figures were measured again on this tree, and
-the `qlb_cfg`, `qlb_best` and `qlb_delta` layouts on the `qlb_top` RTL of
-this tree alone. The top-level figures come from `make tb-test`, which prints
+Every figure below was measured by the target in its last column. The
+top-level cases, latency figures, unit tests, coverage, proofs and test bugs
+were measured on this tree. The synthesis of the whole block (`make synth`),
+the netlist and four-state runs and the accuracy and capacity figures are of
+the release RTL and were not run again, and so is every layout figure that
+the layout row does not give for this tree. A Yosys equivalence check of the
+flattened order table, before against after its split, proved every point at
+the small and reduced sizes (run by hand, not a make target). The top-level figures come from `make tb-test`, which prints
 the worst of each figure over all cases after the per-case lines, and the
 coverage run of `make ci` gives the same figures. The model figures come from the Python
 reference model.
@@ -196,7 +207,7 @@ reference model.
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | qlb_mid_log closes: 10,950 of 10,950 nets routed, 0 violations, setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps at WC and BC (10,855 cells, utilization 40.1%). qlb_ingress closes: 24,069 of 24,069 nets routed, 0 violations, setup 610.8 and 1,103.6 ps, hold 100.4 and 48.3 ps at WC and BC (23,897 cells, utilization 40.9%). qlb_cfg closes: 12,190 of 12,190 nets routed, 0 violations, setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps at WC and BC (12,052 cells, utilization 41.3%, 1 h 17 min, 5.1 GB). qlb_best closes: 25,876 of 25,876 nets routed, 0 violations, setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps at WC and BC (25,545 cells, 2 macros, utilization 41.5%, 2 h 8 min, 9.7 GB). qlb_delta closes: 27,641 of 27,641 nets routed, 0 violations, setup 596.7 and 1,185.8 ps, hold 85.3 and 15.5 ps at WC and BC (27,243 cells, 6 macros, utilization 40.6%, 2 h 17 min, 10.0 GB). qlb_sched closes: 36,969 of 36,969 nets routed, 0 violations, setup 451.1 and 892.9 ps, hold 66.6 and 31.2 ps at WC and BC (36,610 cells, 4 macros, utilization 41.0%, 2 h 48 min, 13.3 GB). The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_mid_log, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_delta, make pnr-qlb_sched |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). Of the release RTL with the SDC before its minimum port delays, so with hold checked inside the unit only: qlb_mid_log closed with setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps (10,855 cells), qlb_cfg with setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps (12,052 cells), qlb_best with setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps (25,545 cells, 2 macros), and qlb_sched with setup 451.1 and 892.9 ps, hold 66.6 and 31.2 ps (36,610 cells, 4 macros), each with every net routed and 0 violations. Those four have not been laid out again, and the RTL of qlb_mid_log, qlb_best and qlb_sched has changed since. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_mid_log, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_sched |
 | CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 29 min 57 s on the 8-core build machine with nothing else running, on this tree: 76 and 100 top-level cases passed, 0 failed, and latency_leading_skipped failed as listed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived (559 s), and every other target passed. The CI machine took 28 min 22 s for the tree before the feed handler's release review | .ci/run |
 
 ## Formal proofs
@@ -280,7 +291,8 @@ is not resynced. `qlb_top` then counts one gap and marks the feed's books stale
 This is release 1.0 of the feed handler, and its VERSION register reads
 0x00010000. Its proofs, coverage and deliberate test bugs run in CI with
 `qlb_top`'s, its netlist passes the netlist and four-state runs at the
-reduced size, and each of its seven units closes its layout at 450 MHz. A
+reduced size, and each of its seven units closes its layout at 450 MHz, six
+of them with hold checked at their ports (see Measured results). A
 release review of its RTL found one fault, a count of waiting skips that could
 wrap behind a stalled consumer, which is fixed (see the design review note,
 Feed handler release review). Known issues lists what misses a requirement:
@@ -331,7 +343,7 @@ column, except where a row names the tree before the skip count fix.
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
 | worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 847.0 ps (arbiter), 903.2 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers), the arbiter and decoder on this tree and the others on the tree before the skip count fix, which left their logic as it was | make synth SYN_TOP=qlb_fh_<unit> |
 | feed handler at full size | at least 222 ps at 450 MHz | 730.8 ps (line R, from `i_r_tdata` to its TREADY), 110,108 cells and 216 register-file tiles, every unit at 730.8 ps or more, on the tree before the skip count fix (not run again) | make synth SYN_TOP=qlb_fh_top |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | Every unit closes, on the tree before the skip count fix. qlb_fh_decode: 22,598 of 22,598 nets routed, 0 violations, setup 268.7 and 1,190.8 ps, hold 104.0 and 50.7 ps at WC and BC (22,409 cells, utilization 40.6%, 2 h 14 min, 8.6 GB). qlb_fh_cfg: 11,433 of 11,433 nets, 0 violations, setup 1,226.8 and 1,490.5 ps, hold 95.7 and 49.8 ps (11,179 cells, 41.5%, 45 min, 4.9 GB). qlb_fh_line: 9,248 of 9,248 nets, 0 violations, setup 937.8 and 1,407.5 ps, hold 86.0 and 33.5 ps (8,789 cells, 6 macros, 41.7%, 1 h 6 min, 4.8 GB). qlb_fh_line_r: 9,207 of 9,207 nets, 0 violations, setup 803.6 and 1,340.6 ps, hold 96.2 and 25.0 ps (8,749 cells, 6 macros, 41.5%, 38 min, 4.7 GB). qlb_fh_arb: 5,732 of 5,732 nets, 0 violations, setup 569.7 and 971.7 ps, hold 91.3 and 42.2 ps (5,258 cells, 43.1%, 18 min, 3.3 GB). qlb_fh_recover: 3,873 of 3,873 nets, 0 violations, setup 1,043.0 and 1,457.1 ps, hold 63.9 and 32.2 ps (3,639 cells, 43.0%, 13 min, 2.7 GB). qlb_fh_reader: 4,551 of 4,551 nets, 0 violations, setup 738.7 and 1,219.6 ps, hold 89.2 and 43.6 ps (3,742 cells, 47.5%, 21 min, 3.6 GB) | make pnr-qlb_fh_decode, make pnr-qlb_fh_cfg, make pnr-qlb_fh_line, make pnr-qlb_fh_line_r, make pnr-qlb_fh_arb, make pnr-qlb_fh_recover, make pnr-qlb_fh_reader |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, six units close with every net routed and 0 violations. Setup at WC and BC, hold at WC and BC, hold from the inputs at WC and BC: qlb_fh_cfg 1,097.4 and 1,426.9, 86.8 and 44.9, 86.8 and 44.9 ps (13,538 cells, 45 min, 4.9 GB); qlb_fh_line 468.7 and 1,196.3, 99.4 and 24.7, 116.3 and 54.2 ps (9,747 cells, 6 macros, 30 min, 4.7 GB); qlb_fh_line_r 365.9 and 1,125.6, 90.1 and 23.8, 90.1 and 44.0 ps (9,796 cells, 6 macros, 32 min, 4.7 GB); qlb_fh_arb 450.1 and 920.6, 34.5 and 29.5, 34.5 and 29.5 ps (6,136 cells, 19 min, 4.0 GB); qlb_fh_recover 868.8 and 1,385.3, 36.7 and 28.3, 36.7 and 28.3 ps (4,524 cells, 12 min, 2.6 GB); qlb_fh_reader 745.0 and 1,221.2, 27.1 and 23.8, 27.1 and 23.8 ps (3,974 cells, 17 min, 2.6 GB). qlb_fh_decode closed on the tree before the skip count fix, with the SDC before its minimum port delays: 22,598 of 22,598 nets routed, 0 violations, setup 268.7 and 1,190.8 ps, hold 104.0 and 50.7 ps inside the unit (22,409 cells, 2 h 14 min, 8.6 GB), and has not been laid out again | make pnr-qlb_fh_cfg, make pnr-qlb_fh_line, make pnr-qlb_fh_line_r, make pnr-qlb_fh_arb, make pnr-qlb_fh_recover, make pnr-qlb_fh_reader, make pnr-qlb_fh_decode |
 
 ## Known issues
 
@@ -354,14 +366,14 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing for six units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros before the order table's rebuild add queue was cut to 16 entries at that size (make gl-synth, not rerun since), so `make pnr` lays the block out unit by unit. `qlb_mid_log` and `qlb_ingress` close on the release RTL (make pnr-qlb_mid_log, 1 h 18 min, and make pnr-qlb_ingress, 1 h 24 min, each under 9 GB in the detailed router). The mid and log run started before the last package edit, and `make pnr-synth-qlb_mid_log` on the release tree gives a byte-identical netlist. Two attempts were made at `qlb_ladder` on an earlier tree, whose ladder RTL differs from the release only in formatting and in two unused status codes of the package. The first, with a 2 um macro halo, was killed by the system in its detailed route at 11.6 GB with 8,929 violations after the first iteration. The second, with a 4 um halo on the pin edges of the tiles, reached its detailed route with no violation at 10% of the first iteration and was stopped there. After global route it had setup slack 387.6 ps and hold slack 57.7 ps at WC (estimated parasitics). `qlb_cfg` closes on the release RTL (make pnr-qlb_cfg, 1 h 17 min, 5.1 GB). The first run of `qlb_best` on the release RTL routed every net with no DRC violation and met setup at both corners, but missed hold at BC by 1.7 ps on a flop feeding its leaf tile's write address (2 h 21 min, 9.8 GB). With hold repaired to a 20 ps margin the second run closes, with 9.7 ps of hold slack at BC (make pnr-qlb_best, 2 h 8 min, 9.7 GB). `qlb_delta` closes at its first attempt in this config (make pnr-qlb_delta, 2 h 17 min, 10.0 GB). A first run of `qlb_sched` was stopped in its detailed route, which could not finish in the time it had (439.6 ps of setup slack after global route), and the second closes on the release RTL (make pnr-qlb_sched, 2 h 48 min, 13.3 GB in the detailed router). A third run of `qlb_ladder`, on the release RTL in this config, was stopped in its detailed route after 1 h 16 min, with 9,426 violations after the first iteration and 5,259 at 60% of the second (387.4 ps of setup slack after global route, 12.0 GB), because it could not have finished in the time it had, so the ladder needs more room around its 18 tiles. The order table is now 43,584 cells at the reduced size with a 16-entry rebuild add queue (make pnr-synth-qlb_order_table), down from 59,887, and is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros (make pnr-synth-qlb_ot_rows) and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. The order table and the ladder have no finished layout. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing with hold checked at the ports for two units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros (make gl-synth, before the order table's rebuild add queue was cut to 16 entries at that size), so `make pnr` lays the block out unit by unit. With minimum port delays in the SDC, `qlb_delta` and `qlb_ingress` close on this tree (make pnr-qlb_delta, make pnr-qlb_ingress). `qlb_mid_log`, `qlb_cfg`, `qlb_best` and `qlb_sched` closed on the release RTL with the SDC before those delays, so their hold was checked inside the unit only, and they have not been laid out again. The RTL of `qlb_mid_log`, `qlb_best` and `qlb_sched` has changed since, and the scheduler's rail bounds and dispatch slots add logic whose layout is not known. Three runs of `qlb_ladder` (two of an earlier tree and one of the release RTL) reached the detailed route and were stopped or killed there, the last after 1 h 16 min with 5,259 violations at 60% of its second iteration and 387.4 ps of setup slack after global route, so the ladder needs more room around its 18 tiles. The order table is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_rows, make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. See `syn/README.rst`. |
 | RAM wire share is scaled, not measured, at full size | no | After routing at the reduced size, `qlb_best`'s leaf RAMs lost at most 90 ps (read data) and `qlb_delta`'s RAMs at most 106 ps (parameter read data), 327 ps (parameter write data) and 134 ps (last-delta address). Scaled by the square root of the full-size tile count, the delta's parameter write data keeps 330 ps of its 1,933.5 ps before placement, the smallest margin, so no RAM path was re-registered (see `syn/README.rst`). No full-size array has been placed. The ladder's figures are from global route only: address and enable nets lost 320 to 610 ps, write data at most 379 ps and read data at most 242 ps. |
 
 ### Feed handler
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| The feed handler is laid out unit by unit | yes, the plan's layout of the whole feed handler below 40,000 cells | At the reduced size the whole feed handler has 64,285 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), with its event FIFO cut to 4 entries there (79,257 with 16 entries), past the 40,000 cells up to which a block is laid out whole, because the decoder, the registers and the lines keep their logic at every buffer size. It is therefore laid out unit by unit, and the whole layout below 40,000 cells is missed with that figure. Every one of its seven units closes at 450 MHz with delays on all its ports, on the tree before the skip count fix (see Measured results). The arbiter and decoder layouts are of their RTL before that fix and were not repeated. The other units' logic is unchanged by it. No path between units is timed after routing. The whole feed handler is timed before placement (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). See `syn/README.rst`. |
+| The feed handler is laid out unit by unit | yes, the plan's layout of the whole feed handler below 40,000 cells | At the reduced size the whole feed handler has 64,285 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), with its event FIFO cut to 4 entries there (79,257 with 16 entries), past the 40,000 cells up to which a block is laid out whole, because the decoder, the registers and the lines keep their logic at every buffer size. It is therefore laid out unit by unit, and the whole layout below 40,000 cells is missed with that figure. Every one of its seven units closes at 450 MHz with delays on all its ports (see Measured results). Six of them were laid out again on this tree with minimum port delays, so their hold is checked at the ports. The decoder's layout is of its RTL before the skip count fix and of the SDC before those delays, and was not repeated. No path between units is timed after routing. The whole feed handler is timed before placement (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). See `syn/README.rst`. |
 | Ring ownership of lines A and B and the event sequence are proved to a depth | no, the proofs state their depths | `fh_ring` and `fh_ring_r` prove ring ownership by k-induction on the line unit at 16 words, without and with TREADY, so across any number of wraps, with invariants of the line's pointers, descriptor queue and outstanding takes that the same induction proves. The 64-word ring of lines A and B is proved only to 18 steps (task `bmc` of `fh_ring`), short of the 64 beats that a wrap needs at that size, where the wrap is checked by the 16-word induction of the same unit and by the same checker in simulation. `fh_evseq` is bounded at 9 steps. In the reduced build (task `reduced`) the 4-entry event FIFO fills at step 7, inside the proof, but the 16-entry FIFO of the small and full-size builds fills only in the cover task and in simulation. The ring proofs take the line check's walk and session verdicts as free, and the event sequence proof assumes the reader's chunk framing (see `formal/README.rst`). |
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
