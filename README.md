@@ -38,8 +38,8 @@ and Known issues gives their figures:
   refresh;
 - the block is timed at 450 MHz in ASAP7 before placement as a whole, but
   after routing, with hold checked at the ports, for some units only, because
-  the ladder and the order table have no closed layout and four units, three
-  of them changed, have not been laid out again with minimum port delays;
+  the ladder and the order table have no closed layout and three changed
+  units have not been laid out again with minimum port delays;
 - the level proof is bounded at 13 steps and does not reach a slide's folds,
   which the same checker follows in every simulation instead.
 
@@ -207,7 +207,7 @@ reference model.
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). Of the release RTL with the SDC before its minimum port delays, so with hold checked inside the unit only: qlb_mid_log closed with setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps (10,855 cells), qlb_cfg with setup 1,122.0 and 1,454.4 ps, hold 91.6 and 44.1 ps (12,052 cells), qlb_best with setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps (25,545 cells, 2 macros), and qlb_sched with setup 451.1 and 892.9 ps, hold 66.6 and 31.2 ps (36,610 cells, 4 macros), each with every net routed and 0 violations. Those four have not been laid out again, and the RTL of qlb_mid_log, qlb_best and qlb_sched has changed since. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_mid_log, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_sched |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). Of the release RTL with the SDC before its minimum port delays, so with hold checked inside the unit only: qlb_mid_log closed with setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps (10,855 cells), qlb_best with setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps (25,545 cells, 2 macros), and qlb_sched with setup 451.1 and 892.9 ps, hold 66.6 and 31.2 ps (36,610 cells, 4 macros), each with every net routed and 0 violations. Those three have not been laid out again, and their RTL has changed since. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
 | CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 29 min 57 s on the 8-core build machine with nothing else running, on this tree: 76 and 100 top-level cases passed, 0 failed, and latency_leading_skipped failed as listed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived (559 s), and every other target passed. The CI machine took 28 min 22 s for the tree before the feed handler's release review | .ci/run |
 
 ## Formal proofs
@@ -366,7 +366,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing with hold checked at the ports for two units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros (make gl-synth, before the order table's rebuild add queue was cut to 16 entries at that size), so `make pnr` lays the block out unit by unit. With minimum port delays in the SDC, `qlb_delta` and `qlb_ingress` close on this tree (make pnr-qlb_delta, make pnr-qlb_ingress). `qlb_mid_log`, `qlb_cfg`, `qlb_best` and `qlb_sched` closed on the release RTL with the SDC before those delays, so their hold was checked inside the unit only, and they have not been laid out again. The RTL of `qlb_mid_log`, `qlb_best` and `qlb_sched` has changed since, and the scheduler's rail bounds and dispatch slots add logic whose layout is not known. Three runs of `qlb_ladder` (two of an earlier tree and one of the release RTL) reached the detailed route and were stopped or killed there, the last after 1 h 16 min with 5,259 violations at 60% of its second iteration and 387.4 ps of setup slack after global route, so the ladder needs more room around its 18 tiles. The order table is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_rows, make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing with hold checked at the ports for three units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros (make gl-synth, before the order table's rebuild add queue was cut to 16 entries at that size), so `make pnr` lays the block out unit by unit. With minimum port delays in the SDC, `qlb_delta`, `qlb_ingress` and `qlb_cfg` close on this tree (make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg). `qlb_mid_log`, `qlb_best` and `qlb_sched` closed on the release RTL with the SDC before those delays, so their hold was checked inside the unit only, and they have not been laid out again. Their RTL has changed since, and the scheduler's rail bounds and dispatch slots add logic whose layout is not known. Three runs of `qlb_ladder` (two of an earlier tree and one of the release RTL) reached the detailed route and were stopped or killed there, the last after 1 h 16 min with 5,259 violations at 60% of its second iteration and 387.4 ps of setup slack after global route, so the ladder needs more room around its 18 tiles. The order table is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_rows, make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. See `syn/README.rst`. |
 | RAM wire share is scaled, not measured, at full size | no | After routing at the reduced size, `qlb_best`'s leaf RAMs lost at most 90 ps (read data) and `qlb_delta`'s RAMs at most 106 ps (parameter read data), 327 ps (parameter write data) and 134 ps (last-delta address). Scaled by the square root of the full-size tile count, the delta's parameter write data keeps 330 ps of its 1,933.5 ps before placement, the smallest margin, so no RAM path was re-registered (see `syn/README.rst`). No full-size array has been placed. The ladder's figures are from global route only: address and enable nets lost 320 to 610 ps, write data at most 379 ps and read data at most 242 ps. |
 
 ### Feed handler
