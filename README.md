@@ -291,8 +291,8 @@ is not resynced. `qlb_top` then counts one gap and marks the feed's books stale
 This is release 1.0 of the feed handler, and its VERSION register reads
 0x00010000. Its proofs, coverage and deliberate test bugs run in CI with
 `qlb_top`'s, its netlist passes the netlist and four-state runs at the
-reduced size, and each of its seven units closes its layout at 450 MHz, six
-of them with hold checked at their ports (see Measured results). A
+reduced size, and each of its seven units closes its layout at 450 MHz with
+hold checked at its ports (see Measured results). A
 release review of its RTL found one fault, a count of waiting skips that could
 wrap behind a stalled consumer, which is fixed (see the design review note,
 Feed handler release review). Known issues lists what misses a requirement:
@@ -343,7 +343,7 @@ column, except where a row names the tree before the skip count fix.
 | protocol models | no error, no deadlock, within 5 minutes each | message model 9,314,778 states in 67 s, pipeline model 7,395,061 states in 186 s | make model |
 | worst setup slack before placement, slow corner, units alone at full size | at least 222 ps at 450 MHz | 804.9 ps (line), 847.0 ps (arbiter), 903.2 ps (decoder), 1,028.6 ps (recovery), 1,213.7 ps (reader), 1,442.5 ps (registers), the arbiter and decoder on this tree and the others on the tree before the skip count fix, which left their logic as it was | make synth SYN_TOP=qlb_fh_<unit> |
 | feed handler at full size | at least 222 ps at 450 MHz | 730.8 ps (line R, from `i_r_tdata` to its TREADY), 110,108 cells and 216 register-file tiles, every unit at 730.8 ps or more, on the tree before the skip count fix (not run again) | make synth SYN_TOP=qlb_fh_top |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, six units close with every net routed and 0 violations. Setup at WC and BC, hold at WC and BC, hold from the inputs at WC and BC: qlb_fh_cfg 1,097.4 and 1,426.9, 86.8 and 44.9, 86.8 and 44.9 ps (13,538 cells, 45 min, 4.9 GB); qlb_fh_line 468.7 and 1,196.3, 99.4 and 24.7, 116.3 and 54.2 ps (9,747 cells, 6 macros, 30 min, 4.7 GB); qlb_fh_line_r 365.9 and 1,125.6, 90.1 and 23.8, 90.1 and 44.0 ps (9,796 cells, 6 macros, 32 min, 4.7 GB); qlb_fh_arb 450.1 and 920.6, 34.5 and 29.5, 34.5 and 29.5 ps (6,136 cells, 19 min, 4.0 GB); qlb_fh_recover 868.8 and 1,385.3, 36.7 and 28.3, 36.7 and 28.3 ps (4,524 cells, 12 min, 2.6 GB); qlb_fh_reader 745.0 and 1,221.2, 27.1 and 23.8, 27.1 and 23.8 ps (3,974 cells, 17 min, 2.6 GB). qlb_fh_decode closed on the tree before the skip count fix, with the SDC before its minimum port delays: 22,598 of 22,598 nets routed, 0 violations, setup 268.7 and 1,190.8 ps, hold 104.0 and 50.7 ps inside the unit (22,409 cells, 2 h 14 min, 8.6 GB), and has not been laid out again | make pnr-qlb_fh_cfg, make pnr-qlb_fh_line, make pnr-qlb_fh_line_r, make pnr-qlb_fh_arb, make pnr-qlb_fh_recover, make pnr-qlb_fh_reader, make pnr-qlb_fh_decode |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, every unit closes with every net routed and 0 violations. Setup at WC and BC, hold at WC and BC, hold from the inputs at WC and BC: qlb_fh_decode 127.2 and 1,179.2, 102.9 and 49.9, 133.5 and 59.5 ps (25,628 cells, 1 h 17 min, 8.4 GB); qlb_fh_cfg 1,097.4 and 1,426.9, 86.8 and 44.9, 86.8 and 44.9 ps (13,538 cells, 45 min, 4.9 GB); qlb_fh_line 468.7 and 1,196.3, 99.4 and 24.7, 116.3 and 54.2 ps (9,747 cells, 6 macros, 30 min, 4.7 GB); qlb_fh_line_r 365.9 and 1,125.6, 90.1 and 23.8, 90.1 and 44.0 ps (9,796 cells, 6 macros, 32 min, 4.7 GB); qlb_fh_arb 450.1 and 920.6, 34.5 and 29.5, 34.5 and 29.5 ps (6,136 cells, 19 min, 4.0 GB); qlb_fh_recover 868.8 and 1,385.3, 36.7 and 28.3, 36.7 and 28.3 ps (4,524 cells, 12 min, 2.6 GB); qlb_fh_reader 745.0 and 1,221.2, 27.1 and 23.8, 27.1 and 23.8 ps (3,974 cells, 17 min, 2.6 GB) | make pnr-qlb_fh_cfg, make pnr-qlb_fh_line, make pnr-qlb_fh_line_r, make pnr-qlb_fh_arb, make pnr-qlb_fh_recover, make pnr-qlb_fh_reader, make pnr-qlb_fh_decode |
 
 ## Known issues
 
@@ -373,7 +373,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| The feed handler is laid out unit by unit | yes, the plan's layout of the whole feed handler below 40,000 cells | At the reduced size the whole feed handler has 64,285 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), with its event FIFO cut to 4 entries there (79,257 with 16 entries), past the 40,000 cells up to which a block is laid out whole, because the decoder, the registers and the lines keep their logic at every buffer size. It is therefore laid out unit by unit, and the whole layout below 40,000 cells is missed with that figure. Every one of its seven units closes at 450 MHz with delays on all its ports (see Measured results). Six of them were laid out again on this tree with minimum port delays, so their hold is checked at the ports. The decoder's layout is of its RTL before the skip count fix and of the SDC before those delays, and was not repeated. No path between units is timed after routing. The whole feed handler is timed before placement (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). See `syn/README.rst`. |
+| The feed handler is laid out unit by unit | yes, the plan's layout of the whole feed handler below 40,000 cells | At the reduced size the whole feed handler has 64,285 cells with 18 register-file tiles (make pnr-synth-qlb_fh_top), with its event FIFO cut to 4 entries there (79,257 with 16 entries), past the 40,000 cells up to which a block is laid out whole, because the decoder, the registers and the lines keep their logic at every buffer size. It is therefore laid out unit by unit, and the whole layout below 40,000 cells is missed with that figure. Every one of its seven units closes at 450 MHz on this tree with delays on all its ports, minimum delays included, so hold is checked at the ports (see Measured results). No path between units is timed after routing. The whole feed handler is timed before placement (make synth SYN_TOP=qlb_fh_top, 730.8 ps at full size). See `syn/README.rst`. |
 | Ring ownership of lines A and B and the event sequence are proved to a depth | no, the proofs state their depths | `fh_ring` and `fh_ring_r` prove ring ownership by k-induction on the line unit at 16 words, without and with TREADY, so across any number of wraps, with invariants of the line's pointers, descriptor queue and outstanding takes that the same induction proves. The 64-word ring of lines A and B is proved only to 18 steps (task `bmc` of `fh_ring`), short of the 64 beats that a wrap needs at that size, where the wrap is checked by the 16-word induction of the same unit and by the same checker in simulation. `fh_evseq` is bounded at 9 steps. In the reduced build (task `reduced`) the 4-entry event FIFO fills at step 7, inside the proof, but the 16-entry FIFO of the small and full-size builds fills only in the cover task and in simulation. The ring proofs take the line check's walk and session verdicts as free, and the event sequence proof assumes the reader's chunk framing (see `formal/README.rst`). |
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
