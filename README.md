@@ -179,8 +179,8 @@ reference model.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| top-level cases | every case passes | 76 passed, 0 failed, in 15 min 45 s with 4 jobs | make tb-test |
-| event beat to first delta, event inputs registered | at most 40 cycles | 39 cycles, the worst over every case that measures it | make tb-test |
+| top-level cases | every case passes | 80 passed, 0 failed, and latency_three_books failed as listed in the known issues, of 81 cases | make tb-test, and its coverage run in .ci/run |
+| event beat to first delta, event inputs registered | at most 40 cycles | 40 cycles, the worst over every case that measures it but latency_three_books (58 cycles, a listed known failure) | make tb-test |
 | event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 166 cycles | make tb-test (deltas, restarts) |
 | chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | 174 cycles | make tb-test (unbalanced_chain) |
 | chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | 238 cycles | make tb-test (unbalanced_chain) |
@@ -193,9 +193,9 @@ reference model.
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots left empty for 171 folds (142 stall cycles) | make tb-test (slide_guard) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
 | rebuild add queue against its own cycle model | | 145,304 checks at full size, 140,586 at the small size and 129,291 at the reduced size, 0 failed | make unit-ot_addq |
-| RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (691 of 701), branches 96.0% (1,023 of 1,066), over 76 cases | make coverage |
+| RTL line and branch coverage of the top-level cases | 90% | lines 98.7% (731 of 741), branches 96.3% (1,115 of 1,158), over 81 cases | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 559 s in CI | make mutants |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 3,113 s in the CI run below | make mutants |
 | formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script, all of the release RTL. This tree's scheduler before its last change (a rescanned block joins its waiting slot) gives 235.2 ps with 552,870 cells and 64 macros, on the same block-wide strike update path (505,443 cells on the release RTL), and this tree's best tracker 762.2 ps with 71,675 cells | make synth, make synth SYN_TOP=qlb_sched, make synth SYN_TOP=qlb_best |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
@@ -208,7 +208,7 @@ reference model.
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). Of the release RTL with the SDC before its minimum port delays, so with hold checked inside the unit only: qlb_mid_log closed with setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps (10,855 cells), qlb_best with setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps (25,545 cells, 2 macros), and qlb_sched with setup 451.1 and 892.9 ps, hold 66.6 and 31.2 ps (36,610 cells, 4 macros), each with every net routed and 0 violations. Those three have not been laid out again, and their RTL has changed since. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 29 min 57 s on the 8-core build machine with nothing else running, on this tree: 76 and 100 top-level cases passed, 0 failed, and latency_leading_skipped failed as listed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived (559 s), and every other target passed. The CI machine took 28 min 22 s for the tree before the feed handler's release review | .ci/run |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 1 h 25 min on the 8-core build machine beside two layouts, a full-size synthesis and testbench builds, on this tree: 80 and 100 top-level cases passed, 0 failed, latency_three_books and latency_leading_skipped failed as listed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived, and every other target passed. The run was not repeated on an idle machine, where the tree before these changes took 29 min 57 s, so the aim is not shown to be met | .ci/run |
 
 ## Formal proofs
 
