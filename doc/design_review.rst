@@ -664,6 +664,12 @@ as listed, ``make unit-fh_arb`` with 34 passed, ``make unit-fh_decode`` with 12
 passed, ``make unit-fh_cfg`` with 3 passed, and every task of the feed
 handler's proofs in ``make formal``. ``make model`` was not run again.
 
+The rows of the faults found at the ports after the release were run on this
+tree in ``.ci/run``: the top-level cases with 80 passed and
+latency_three_books failing as listed, every unit test with no failed check,
+and every task of ``make formal``. The port-hold row was run as
+``make pnr-<unit>`` on the units that the layout notes list for this tree.
+
 The Yosys flop counts of qlb_sched and qlb_delta in the strike-state row were
 measured by hand on an earlier tree and not repeated. Every row now names a
 directed test. The old design of the slide row was never built, so
