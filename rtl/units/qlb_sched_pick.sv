@@ -28,30 +28,6 @@ module qlb_sched_pick
     output logic                       o_force
 );
 
-  typedef logic [NUM_BLOCKS-1:0] block_vec_t;
-
-  // Every lower bit of a block vector ORed into each position, in log depth
-  function automatic block_vec_t lower_any(block_vec_t blocks);
-    block_vec_t acc;
-    acc = blocks << 1;
-    for (int step = 1; step < NUM_BLOCKS; step *= 2) begin
-      acc |= acc << step;
-    end
-    return acc;
-  endfunction
-
-  function automatic block_t block_index(block_vec_t onehot);
-    block_t index;
-    for (int i = 0; i < BLOCK_W; i++) begin
-      block_vec_t with_bit;
-      for (int b = 0; b < NUM_BLOCKS; b++) begin
-        with_bit[b] = ((b >> i) & 1) == 1;
-      end
-      index[i] = |(onehot & with_bit);
-    end
-    return index;
-  endfunction
-
   block_vec_t todo_r;
   block_vec_t todo_nxt;
   block_vec_t force_r;

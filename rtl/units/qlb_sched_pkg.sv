@@ -13,6 +13,32 @@ package qlb_sched_pkg;
   typedef logic [BLOCK_STRIKES-1:0] bmask_t;
   typedef logic signed [UNION_W-1:0] union_t;
   typedef logic signed [BOUND_W-1:0] bound_t;
+  typedef logic [NUM_BLOCKS-1:0] block_vec_t;
+
+  localparam bound_t BOUND_MAX = {1'b0, {(BOUND_W - 1) {1'b1}}};
+  localparam bound_t BOUND_MIN = {1'b1, {(BOUND_W - 1) {1'b0}}};
+
+  // Every lower bit of a block vector ORed into each position, in log depth
+  function automatic block_vec_t lower_any(block_vec_t blocks);
+    block_vec_t acc;
+    acc = blocks << 1;
+    for (int step = 1; step < NUM_BLOCKS; step *= 2) begin
+      acc |= acc << step;
+    end
+    return acc;
+  endfunction
+
+  function automatic block_t block_index(block_vec_t onehot);
+    block_t index;
+    for (int i = 0; i < BLOCK_W; i++) begin
+      block_vec_t with_bit;
+      for (int b = 0; b < NUM_BLOCKS; b++) begin
+        with_bit[b] = ((b >> i) & 1) == 1;
+      end
+      index[i] = |(onehot & with_bit);
+    end
+    return index;
+  endfunction
 
   // Rail state of a strike, with the rail_e codes and one more for a new strike
   typedef enum logic [1:0] {

@@ -50,10 +50,6 @@ module qlb_sched_scan
 
   localparam int RES_W = $clog2(BLKQ_DEPTH + 1);
   localparam int PART = BLOCK_STRIKES / 4;  // partial bounds kept after the read stage
-  localparam bound_t BOUND_MAX = {1'b0, {(BOUND_W - 1) {1'b1}}};
-  localparam bound_t BOUND_MIN = {1'b1, {(BOUND_W - 1) {1'b0}}};
-
-  typedef logic [NUM_BLOCKS-1:0] block_vec_t;
 
   function automatic bound_t min4(bound_t a, bound_t b, bound_t c, bound_t d);
     bound_t ab;
@@ -168,18 +164,9 @@ module qlb_sched_scan
     if (rr_any_r) begin
       rr_loose[rr_block_r] = 1'b0;
     end
-    rr_lower = rr_loose << 1;
-    for (int step = 1; step < NUM_BLOCKS; step *= 2) begin
-      rr_lower |= rr_lower << step;
-    end
-    rr_first = rr_loose & ~rr_lower;
-    for (int i = 0; i < BLOCK_W; i++) begin
-      block_vec_t with_bit;
-      for (int b = 0; b < NUM_BLOCKS; b++) begin
-        with_bit[b] = ((b >> i) & 1) == 1;
-      end
-      rr_block_nxt[i] = |(rr_first & with_bit);
-    end
+    rr_lower     = lower_any(rr_loose);
+    rr_first     = rr_loose & ~rr_lower;
+    rr_block_nxt = block_index(rr_first);
   end
 
   always_ff @(posedge i_clk) begin
@@ -334,8 +321,6 @@ module qlb_sched_scan
   end
 
   always_comb begin
-    block_lo = BOUND_MAX;
-    block_hi = BOUND_MIN;
     if (PART == 1) begin
       block_lo = bd_part_lo_r[0];
       block_hi = bd_part_hi_r[0];

@@ -33,8 +33,6 @@ module qlb_sched_union
 
   localparam union_t UNION_MAX = {1'b0, {(UNION_W - 1) {1'b1}}};
   localparam union_t UNION_MIN = {1'b1, {(UNION_W - 1) {1'b0}}};
-  localparam bound_t BOUND_MAX = {1'b0, {(BOUND_W - 1) {1'b1}}};
-  localparam bound_t BOUND_MIN = {1'b1, {(BOUND_W - 1) {1'b0}}};
 
   union_t [BLOCKS-1:0][1:0] lo_r;  // packed, so synthesis keeps them in flops
   union_t [BLOCKS-1:0][1:0] hi_r;
