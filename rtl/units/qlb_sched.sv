@@ -92,6 +92,7 @@ module qlb_sched
   logic                          blk_pop;
   logic                          blk_merge;
   book_vec_t                     slot_books;
+  book_vec_t                     slot_pairs;
   logic                          rearm_valid;
   block_t                        rearm_block;
   logic                          rearm_force;
@@ -400,6 +401,7 @@ module qlb_sched
       .i_pop          (blk_pop),
       .i_merge        (blk_merge),
       .i_slot_books   (slot_books),
+      .i_slot_pairs   (slot_pairs),
       .o_push         (blk_push),
       .o_entry        (blk_entry)
   );
@@ -413,6 +415,7 @@ module qlb_sched
       .o_merge       (blk_merge),
       .o_pop         (blk_pop),
       .o_slot_books  (slot_books),
+      .o_slot_pairs  (slot_pairs),
       .i_block       (block_state),
       .i_owner_valid (owner_valid_r),
       .i_owner       (owner_r),
@@ -421,6 +424,7 @@ module qlb_sched
       .i_stamp       (stamp_r),
       .i_bank        (bank_r),
       .i_gen         (gen_r),
+      .i_restart     (restart),
       .i_hold_valid  (op_valid),
       .i_hold_block  (op.block),
       .o_rearm_valid (rearm_valid),

@@ -11,6 +11,7 @@ module qlb_sched_disp
     output logic                        o_merge,         // pushed block joins its waiting slot
     output logic                        o_pop,
     output book_vec_t                   o_slot_books,    // books that hold a slot
+    output book_vec_t                   o_slot_pairs,    // books that hold two slots
     // STATE
     input  blk_state_t [NUM_BLOCKS-1:0] i_block,
     input  logic       [NUM_BLOCKS-1:0] i_owner_valid,
@@ -20,6 +21,7 @@ module qlb_sched_disp
     input  seq_t       [ NUM_BOOKS-1:0] i_stamp,
     input  book_vec_t                   i_bank,
     input  gen_t       [ NUM_BOOKS-1:0] i_gen,
+    input  book_vec_t                   i_restart,       // refreshes that start
     input  logic                        i_hold_valid,    // strike operation applied this cycle
     input  block_t                      i_hold_block,
     // REARM OF A HELD BLOCK
@@ -69,8 +71,12 @@ module qlb_sched_disp
       end
     end
     o_slot_books = '0;
+    o_slot_pairs = '0;
     for (int k = 0; k < BLKQ_DEPTH; k++) begin
       if (slot_valid_r[k]) begin
+        if (o_slot_books[slot_r[k].book]) begin
+          o_slot_pairs[slot_r[k].book] = 1'b1;
+        end
         o_slot_books[slot_r[k].book] = 1'b1;
       end
     end
@@ -176,59 +182,88 @@ module qlb_sched_disp
   end
 
   // NEXT SLOT
-  // Books take the lanes in turn, one dispatch cycle each, so a new refresh's
-  // first pair goes out behind at most one pair of every other book. The next
-  // slot is the oldest slot of the first book after the current slot's book,
-  // wrapping, and the current book comes last. Offsets from the current book
-  // and the choice among the slots that stay are found from registered state,
-  // and the late pop and push only pick between the results.
-  localparam book_t SAME_BOOK = '1;  // offset of the current book from itself
+  // Books take the lanes in turn, one dispatch cycle each. The next slot is
+  // the oldest slot of the first book after the turn's book, wrapping, and
+  // the current book comes last. The turn's book is the current book, except
+  // in the cycle after a jump.
+  //
+  // JUMP
+  // A book is new from the start of a refresh to its first dispatch, and a
+  // slot of a new book goes next, ahead of the turns, so that a new refresh's
+  // first pair waits for no other book's. The cycle after a jump takes the
+  // turns up again from the book before the jump, with the jumping book last,
+  // and cannot jump, so the other books lose at most every other cycle to
+  // jumps.
+  //
+  // Ranks from the turn's book and the choice among the slots that stay are
+  // found from registered state, and the late pop and push only pick between
+  // the results.
+  localparam int RANK_W = BOOK_W + 2;
 
-  book_t     [BLKQ_DEPTH-1:0] offset;
-  book_t                      push_offset;
+  typedef logic [RANK_W-1:0] rank_t;
+
+  book_vec_t                  new_r;
+  logic                       jump_r;
+  logic                       jump;
+  book_t                      prev_book_r;  // current book of the cycle before
+  book_t                      turn_book;
+  rank_t     [BLKQ_DEPTH-1:0] rank;
+  rank_t                      push_rank;
   slot_vec_t                  stay_set;
   slot_vec_t                  stay_first;
-  book_t                      stay_offset;
+  rank_t                      stay_rank;
   logic                       stay_any;
   slot_t                      stay_slot;
   logic                       take_push;
   logic                       other_any;
-  book_t                      other_offset;
+  rank_t                      other_rank;
   slot_t                      other_slot;
+
+  // Slots of other new books rank first unless the last cycle jumped, the
+  // current book ranks after every other book, and the turn's book after the
+  // rest
+  function automatic rank_t rank_of(logic fresh, book_t book, book_t turn, book_t current);
+    return {!(fresh && (book != current)), book == current, book - turn - 1'b1};
+  endfunction
+
+  assign turn_book = jump_r ? prev_book_r : head.book;
 
   always_comb begin
     for (int k = 0; k < BLKQ_DEPTH; k++) begin
-      offset[k]   = slot_r[k].book - head.book - 1'b1;
+      rank[k]     = rank_of(new_r[slot_r[k].book] && !jump_r, slot_r[k].book, turn_book, head.book);
       stay_set[k] = slot_valid_r[k] && (slot_t'(k) != cur_r);
     end
-    push_offset = i_entry.book - head.book - 1'b1;
+    push_rank = rank_of(new_r[i_entry.book] && !jump_r, i_entry.book, turn_book, head.book);
 
     for (int k = 0; k < BLKQ_DEPTH; k++) begin
       stay_first[k] = stay_set[k];
       for (int j = 0; j < BLKQ_DEPTH; j++) begin
         if ((j != k) && stay_set[j]
-            && ((offset[j] < offset[k]) || ((offset[j] == offset[k]) && older_r[j][k]))) begin
+            && ((rank[j] < rank[k]) || ((rank[j] == rank[k]) && older_r[j][k]))) begin
           stay_first[k] = 1'b0;
         end
       end
     end
-    stay_any    = (stay_set != '0);
-    stay_slot   = '0;
-    stay_offset = SAME_BOOK;
+    stay_any  = (stay_set != '0);
+    stay_slot = '0;
+    stay_rank = '1;
     for (int k = 0; k < BLKQ_DEPTH; k++) begin
       if (stay_first[k]) begin
-        stay_slot   = slot_t'(k);
-        stay_offset = offset[k];
+        stay_slot = slot_t'(k);
+        stay_rank = rank[k];
       end
     end
 
-    // A pushed block is the youngest, so it wins only on a smaller offset
-    take_push    = i_push && !o_merge && (!stay_any || (push_offset < stay_offset));
-    other_any    = stay_any || (i_push && !o_merge);
-    other_slot   = take_push ? free_slot : stay_slot;
-    other_offset = take_push ? push_offset : stay_offset;
+    // A pushed block is the youngest, so it wins only on a smaller rank
+    take_push = i_push && !o_merge && (!stay_any || (push_rank < stay_rank));
+    other_any = stay_any || (i_push && !o_merge);
+    other_slot = take_push ? free_slot : stay_slot;
+    other_rank = take_push ? push_rank : stay_rank;
 
-    if (!empty && !o_pop && (!other_any || (other_offset == SAME_BOOK))) begin
+    // The current slot stays while the best other slot is of its own book and
+    // not new
+    jump = !empty && other_any && !other_rank[RANK_W-1];
+    if (!empty && !o_pop && (!other_any || (other_rank[RANK_W-1] && other_rank[RANK_W-2]))) begin
       cur_nxt = cur_r;
     end else if (other_any) begin
       cur_nxt = other_slot;
@@ -240,7 +275,10 @@ module qlb_sched_disp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
+      new_r        <= '0;
       cur_r        <= '0;
+      jump_r       <= 1'b0;
+      prev_book_r  <= '0;
       credit_r     <= CREDIT_W'(DLT_FIFO_DEPTH);
       o_dispatch   <= '0;
     end else begin
@@ -250,9 +288,12 @@ module qlb_sched_disp
       if (i_push && !o_merge) begin
         slot_valid_r[free_slot] <= 1'b1;
       end
-      cur_r      <= cur_nxt;
-      credit_r   <= credit_r - CREDIT_W'(send) + CREDIT_W'(i_dlt_credit);
-      o_dispatch <= o_dispatch_nxt;
+      new_r       <= new_r & ~(book_vec_t'(send) << head.book) | i_restart;
+      cur_r       <= cur_nxt;
+      jump_r      <= jump;
+      prev_book_r <= head.book;
+      credit_r    <= credit_r - CREDIT_W'(send) + CREDIT_W'(i_dlt_credit);
+      o_dispatch  <= o_dispatch_nxt;
     end
   end
 
@@ -295,6 +336,19 @@ module qlb_sched_disp
       head.book
   )) || empty)
   else $error("qlb_sched_disp: a book kept the lanes while another book waited");
+
+  // The pick reserves at most two slots a book
+  for (genvar u = 0; u < NUM_BOOKS; u++) begin : g_book_check
+    slot_vec_t of_book;
+
+    for (genvar k = 0; k < BLKQ_DEPTH; k++) begin : g_slot
+      assign of_book[k] = slot_valid_r[k] && (slot_r[k].book == book_t'(u));
+    end
+
+    a_book_slots :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(of_book) <= BOOK_SLOTS)
+    else $error("qlb_sched_disp: book %0d holds more than %0d slots", u, BOOK_SLOTS);
+  end
 
   a_credit_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(DLT_FIFO_DEPTH))

@@ -34,11 +34,19 @@ module qlb_sched_pick
   block_vec_t force_nxt;
 
   // BOOK ARBITER
-  // The books after the last selected one come first, so it has the lowest priority
+  // The books after the last selected one come first, so it has the lowest
+  // priority. A book is new from the start of a refresh to its first issue,
+  // and new books other than the selected one go ahead of the others, so that
+  // a new refresh's first block waits for no other book's scan. A book takes
+  // at most two slots, so a book that restarts often cannot keep the others
+  // from the pick.
   block_vec_t eligible;
   book_vec_t  book_has;
+  book_vec_t  book_new;
   book_vec_t  book_later;
+  book_vec_t  new_later;
   book_vec_t  book_first;
+  book_vec_t  new_r;
   book_t      grant;  // the last selection while no book has work
   logic       grant_valid;
   logic       sel_valid_r;
@@ -52,14 +60,24 @@ module qlb_sched_pick
         of_book[b] = (i_owner[b] == book_t'(u));
       end
       book_has[u]   = |(eligible & of_book) && i_ready[u] && i_room[u];
+      book_new[u]   = book_has[u] && new_r[u] && !(sel_valid_r && (sel_book_r == book_t'(u)));
       book_later[u] = book_has[u] && (u > 32'(sel_book_r));
+      new_later[u]  = book_new[u] && (u > 32'(sel_book_r));
     end
 
     begin
       book_vec_t request;
       book_vec_t lower;
-      request = (book_later != '0) ? book_later : book_has;
-      lower   = request << 1;
+      if (new_later != '0) begin
+        request = new_later;
+      end else if (book_new != '0) begin
+        request = book_new;
+      end else if (book_later != '0) begin
+        request = book_later;
+      end else begin
+        request = book_has;
+      end
+      lower = request << 1;
       for (int step = 1; step < NUM_BOOKS; step *= 2) begin
         lower |= lower << step;
       end
@@ -141,12 +159,14 @@ module qlb_sched_pick
     if (!i_rst_n) begin
       todo_r      <= '0;
       force_r     <= '0;
+      new_r       <= '0;
       after_r     <= '1;
       sel_valid_r <= 1'b0;
       sel_book_r  <= '0;
     end else begin
       todo_r  <= todo_nxt;
       force_r <= force_nxt;
+      new_r   <= new_r & ~(book_vec_t'(issue) << sel_book_r) | i_restart;
       after_r <= after_nxt;
       if (!hold) begin
         sel_valid_r <= grant_valid;

@@ -44,6 +44,7 @@ module qlb_sched_scan
     input  logic                         i_pop,
     input  logic                         i_merge,          // pushed block took no slot
     input  book_vec_t                    i_slot_books,     // books that hold a slot
+    input  book_vec_t                    i_slot_pairs,     // books that hold two slots
     output logic                         o_push,
     output blk_entry_t                   o_entry
 );
@@ -82,6 +83,7 @@ module qlb_sched_scan
   logic                       pick_force;
   logic      [     RES_W-1:0] res_r;
   book_vec_t                  held_books;
+  book_vec_t                  held_pairs;
   book_vec_t                  room;
   logic                       drop;
   block_t                     win_block;
@@ -214,15 +216,19 @@ module qlb_sched_scan
   end
 
   // SLOT ROOM
-  // The last free slot is kept for a book that holds none, so that a new
-  // refresh finds one beside the blocks of another book.
+  // A book takes at most two slots, and the last free slot is kept for a book
+  // that holds none, so that a new refresh finds one beside the blocks of
+  // other books. The block in the read stage counts as its book's slot.
   always_comb begin
     held_books = i_slot_books;
+    held_pairs = i_slot_pairs;
     if (rd_valid_r) begin
       held_books[rd_book_r] = 1'b1;
+      held_pairs[rd_book_r] = i_slot_books[rd_book_r];
     end
     for (int u = 0; u < NUM_BOOKS; u++) begin
-      room[u] = (res_r < RES_W'(BLKQ_DEPTH - 1)) || ((res_r < RES_W'(BLKQ_DEPTH)) && !held_books[u]);
+      room[u] = !held_pairs[u] && ((res_r < RES_W'(BLKQ_DEPTH - 1))
+          || ((res_r < RES_W'(BLKQ_DEPTH)) && !held_books[u]));
     end
   end
 
@@ -376,6 +382,11 @@ module qlb_sched_scan
 
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && rr_go));
+
+  // The room rule counts a book's slots up to two
+  if (BOOK_SLOTS != 2) begin : g_slot_check
+    $error("qlb_sched_scan: the slot room rule takes two slots a book");
+  end
 
   // The bound trees take a block in groups of four strikes, at most four groups
   if ((BLOCK_STRIKES % 4 != 0) || (BLOCK_STRIKES > 16)) begin : g_size_check

@@ -1228,52 +1228,65 @@ module tb_sched;
     end
   endtask
 
-  // A third book starts while two others hold every slot. It waits until one
-  // of their blocks is done, at most two blocks' pairs in turn, and then for
-  // its turn among the three.
-  task automatic case_third_book(inout int tag);
+  // A new book starts while other books refresh whole chains and hold their
+  // slots. A book holds at most two slots and the last free one is kept for a
+  // book that holds none, so up to four others leave the new book a slot, and
+  // its first block goes out ahead of their turns.
+  task automatic case_new_book(inout int tag, input int others);
     mask_t full_mask;
     int    worst;
+    int    last;
     full_mask = '1;
     reset_dut();
-    for (int s = 0; s < CHAIN_STRIKES + 4 * BLOCK_STRIKES; s++) begin
+    last = (others * CHAIN_BLOCKS + 2) * BLOCK_STRIKES;
+    for (int s = 0; s < last; s++) begin
       for (int k = 0; k < 2; k++) host_write(s, k[0], base_ln - 2 * ONE, base_ln + 2 * ONE, 1'b1,
                                              1'b1);
     end
-    for (int b = 0; b < CHAIN_BLOCKS; b++) begin
-      push_cmd(SCMD_ADD_BLOCK, 0, b * BLOCK_STRIKES, full_mask, 1'b1, '0, tag++);
-      flush_cmds(0);
-    end
-    for (int u = 1; u <= 2; u++) begin
-      for (int b = 0; b < 2; b++) begin
-        push_cmd(SCMD_ADD_BLOCK, u, (CHAIN_BLOCKS + 2 * (u - 1) + b) * BLOCK_STRIKES, full_mask,
-                 1'b1, '0, tag++);
+    for (int u = 0; u < others; u++) begin
+      for (int b = 0; b < CHAIN_BLOCKS; b++) begin
+        push_cmd(SCMD_ADD_BLOCK, u, (u * CHAIN_BLOCKS + b) * BLOCK_STRIKES, full_mask, 1'b1, '0,
+                 tag++);
         flush_cmds(u);
       end
     end
-    for (int u = 0; u <= 2; u++) mid(u, base_ln);
+    for (int b = 0; b < 2; b++) begin
+      push_cmd(SCMD_ADD_BLOCK, others, (others * CHAIN_BLOCKS + b) * BLOCK_STRIKES, full_mask,
+               1'b1, '0, tag++);
+      flush_cmds(others);
+    end
+    for (int u = 0; u <= others; u++) mid(u, base_ln);
     quiesce();
-    check_final("third book setup");
+    check_final($sformatf("new book %0d setup", others));
 
     worst = 0;
     for (int spacing = 3; spacing <= 30; spacing += 3) begin
-      seq_t stamp2;
-      int   start2;
-      mid(0, base_ln + ln_t'(spacing) * 16);
-      mid(1, base_ln - ln_t'(spacing) * 16);
+      seq_t stamp;
+      seq_t chain_stamp[NUM_BOOKS];
+      int   start;
+      for (int u = 0; u < others; u++) begin
+        mid(u, base_ln + ln_t'(spacing) * 16 * ((u % 2) ? -1 : 1));
+        chain_stamp[u] = feed_seq[feed_of(u)];
+      end
       idle(spacing - 3);
-      stamp2 = feed_seq[feed_of(2)] + 1;
-      start2 = cyc + 1;
-      mid(2, base_ln + ln_t'(spacing) * 8);
+      stamp = feed_seq[feed_of(others)] + 1;
+      start = cyc + 1;
+      mid(others, base_ln + ln_t'(spacing) * 8);
       quiesce();
-      if (first_wait(2, stamp2, start2) > worst) worst = first_wait(2, stamp2, start2);
-      check(first_wait(2, stamp2, start2) >= 0
-            && first_wait(2, stamp2, start2) <= SCHED_SHARE + BLOCK_STRIKES + 4, $sformatf(
-            "third book %0d: first dispatch %0d cycles after its token", spacing,
-            first_wait(2, stamp2, start2)));
-      check_final($sformatf("third book %0d", spacing));
+      if (first_wait(others, stamp, start) > worst) worst = first_wait(others, stamp, start);
+      check(first_wait(others, stamp, start) >= 0
+            && first_wait(others, stamp, start) <= SCHED_SHARE, $sformatf(
+            "new book %0d %0d: first dispatch %0d cycles after its token", others, spacing,
+            first_wait(others, stamp, start)));
+      for (int u = 0; u < others; u++) begin
+        check(dispatched_with(chain_stamp[u], u * CHAIN_STRIKES, CHAIN_STRIKES)
+              == CHAIN_STRIKES, $sformatf(
+              "new book %0d %0d: chain of book %0d not dispatched whole", others, spacing, u));
+      end
+      check_final($sformatf("new book %0d %0d", others, spacing));
     end
-    $display("third book: first dispatch at most %0d cycles after its token", worst);
+    $display("new book beside %0d chains: first dispatch at most %0d cycles after its token",
+             others, worst);
   endtask
 
   initial begin
@@ -1636,7 +1649,9 @@ module tb_sched;
     case_rail_blocks(tag);
     case_shared_lanes(tag);
     case_busy_book(tag);
-    if (NUM_BOOKS >= 3) case_third_book(tag);
+    for (int others = 2; others <= 4; others++) begin
+      if (NUM_BOOKS > others && NUM_BLOCKS >= others * CHAIN_BLOCKS + 2) case_new_book(tag, others);
+    end
 
     $display("%0d dispatches, %0d strike events, %0d commands applied (%0d refused)", disp_count,
              evt_count, expect_done, expect_rej);

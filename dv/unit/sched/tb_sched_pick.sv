@@ -127,6 +127,49 @@ module tb_sched_pick;
     check(issues == expected, $sformatf("%s: %0d issues for %0d blocks", name, issues, expected));
   endtask
 
+  // A book whose refresh starts while the others are served is picked two
+  // cycles after the restart, ahead of its turn, with an issue every cycle.
+  // Every book has been picked once by then, so no other book is new.
+  task automatic run_new_book(string name);
+    int issues = 0;
+    int late = -1;
+    int book = -1;
+    int idle = 0;
+    bit pulse = 1'b0;
+    for (int b = 0; b < NUM_BLOCKS; b++) todo[b] = owner_valid[b];
+    @(negedge clk);
+    restart = '1;
+    @(negedge clk);
+    restart = '0;
+    while (idle < 20) begin
+      @(negedge clk);
+      restart = pulse ? book_vec_t'(1) << book : '0;
+      pulse = 1'b0;
+      #0.5;
+      if (issue) begin
+        issues++;
+        idle = 0;
+        if (late >= 0) begin
+          late++;
+          if (int'(issue_book) == book) begin
+            check(late <= 3, $sformatf("%s: book %0d picked %0d issues after its restart", name,
+                                       book, late));
+            late = -1;
+          end
+        end
+        if (issues == NUM_BOOKS + 2) begin
+          book  = (int'(issue_book) + NUM_BOOKS / 2) % NUM_BOOKS;
+          pulse = 1'b1;
+          late  = 0;
+        end
+      end else begin
+        idle++;
+      end
+    end
+    check(book >= 0 && late == -1, $sformatf("%s: book %0d never picked after its restart", name,
+                                             book));
+  endtask
+
   task automatic reset_all();
     @(negedge clk);
     rst_n = 1'b0;
@@ -150,6 +193,10 @@ module tb_sched_pick;
     end
     run_round("interleaved", 1'b0);
     run_round("interleaved, queue full at times", 1'b1);
+    if (NUM_BLOCKS >= 4 * NUM_BOOKS) begin
+      reset_all();
+      run_new_book("new book");
+    end
 
     // Random owners, some blocks unowned. A reset between rounds stands in for
     // the claims that move a block to another book.
