@@ -212,6 +212,46 @@ def case_latency_three_books():
     return case
 
 
+def case_latency_many_books():
+    case = Case('latency_many_books')
+    own_ranges(case)
+    rng = random.Random(3840)
+    centre = 10240
+    books = [(book % 4, book, 0xC00 + book, 8192) for book in range(16)]
+    bind(case, books)
+    for feed, book, instr, _ in books:
+        case.add(instr, BID, 1, centre - 10, 5, feed=feed)
+        case.add(instr, ASK, 2, centre + 10, 5, feed=feed)
+    case.quiet()
+    long_chains = [list(range(256 * book, 256 * (book + 1))) for book in range(15)]
+    short = list(range(3840, 3872))
+    for book, strikes in enumerate(long_chains):
+        feed = book % 4
+        chain(case, feed, book, near_chain(rng, strikes, 2 * centre, (0.02, 0.06)), unsub_filler(case, feed))
+    chain(case, 3, 15, near_chain(rng, short, 2 * centre, (0.02, 0.06)), unsub_filler(case, 3))
+    case.idle(SETTLE)
+
+    def every_strike(book, strikes):
+        record = case.pending[book]
+        assert record['exact'] and sorted(record['emitted']) == strikes, f'{case.name}: book {book} refresh'
+
+    step = 0
+    for others in (4, 5, 6, 8, 15):
+        case.note(f'book 15 moves while {others} other books refresh 256 strikes')
+        for gap in (0, 4, 10, 30, 60, 120):
+            step += 1
+            for book in range(others):
+                case.modify(0xC00 + book, 1, centre - 10 + (8 if step % 2 else 0), 5, feed=book % 4)
+                every_strike(book, long_chains[book])
+            # The lanes take the books in turn, so the short chain's last delta is bounded by its
+            # pairs times the refreshes running, twice over for the cycles that first pairs jump
+            last = 40 + len(short) * (others + 1)
+            case.modify(0xC0F, 1, centre - 10 + (4 if step % 2 else 0), 5, feed=3, gap=gap, latency=(40, last))
+            every_strike(15, short)
+            case.quiet()
+    return case
+
+
 # FOLD OF A FULL LEVEL
 
 def full_level(case, instr, count, qty):
@@ -271,4 +311,4 @@ def case_fold_full_level():
 
 
 PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks, case_latency_shared_lanes, case_latency_three_books,
-              case_fold_full_level]
+              case_latency_many_books, case_fold_full_level]
