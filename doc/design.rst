@@ -219,30 +219,39 @@ new ln S, a swap flips the bank or a command hands the block to a book. Each
 block then compares against its own copy and none selects among the books.
 
 The book arbiter grants the next book with work and slot room after the last
-one granted. In the next cycle the pick takes the first eligible block of that
-book after its last pick, wrapping. A flag on each block records whether it
+one granted. A book whose refresh has started and whose first block has not
+been picked is new, and new books are granted ahead of the others. In the
+next cycle the pick takes the first eligible block of that book after its
+last pick, wrapping. A flag on each block records whether it
 lies after its book's last pick. The pick is two prefix ORs over the 256
 blocks, one over the flagged blocks and one over all of them, and the prefix
 that finds the pick also gives the book's new flags.
 
-A scanned block with dirty strikes waits in one of BLKQ_DEPTH = 4 slots, which
-keeps its book, its block and the strikes still to go. The dispatcher sends
+A scanned block with dirty strikes waits in one of BLKQ_DEPTH slots, which
+keeps its book, its block and the strikes still to go. There are 8 slots at
+full size and twice the book count in the smaller builds. The dispatcher sends
 one pair a cycle from the current slot, and the books with slots take the
 lanes in turn, one pair each. The next slot is the oldest slot of the first
-book after the current one, wrapping, with the current book last, so two
-books alternate pair by pair and a single book keeps its slot until the block
-is done. A new refresh's first pair therefore waits behind at most one pair
-of each other book with a slot. The choice is made from registered state for
-the next cycle, and the pop and push of the cycle only select between
-precomputed results, so the current slot is read through a 4-way mux as the
-head of a FIFO would be. The slots are reserved at the pick, and the last free
-one is kept for a book that holds no slot, so a book with a refresh in
-progress holds at most three and a new refresh finds a slot beside it. A
-third book that starts while two others hold every slot waits until one of
-their blocks is done. A block scanned again while an older scan of it still
-waits adds its strikes to that slot and hands its own reservation back, so a
-book holds at most one slot a block and a restart never queues a stale scan
-ahead of the new one.
+book after the current one, wrapping, with the current book last, so books
+alternate pair by pair and a single book keeps its slot until the block is
+done. The choice is made from registered state for the next cycle, and the pop
+and push of the cycle only select between precomputed results, so the current
+slot is read through an 8-way mux as the head of a FIFO would be.
+
+The slots are reserved at the pick. A book holds at most two, which keeps the
+lanes busy for a single book, and the last free slot is kept for a book that
+holds none. A new refresh therefore finds a slot while at most four other
+books hold theirs. In the dispatcher a book is new from the start of its
+refresh to its first dispatch, and a slot of a new book jumps the turns and
+goes next. The cycle after a jump takes the turns up again from the book
+before it, with the jumping book last, and cannot jump itself, so jumps take
+at most every other cycle from the other books. A book limited to two slots
+cannot keep the pick from the others by restarting often. A refresh that
+starts while five or more others hold every slot waits until one of their
+blocks is done. A block scanned again while an older scan of it still waits
+adds its strikes to that slot and hands its own reservation back, so a book
+holds at most one slot a block and a restart never queues a stale scan ahead
+of the new one.
 
 A host write waits for dispatches of its strike and bank in the last
 PRM_GUARD cycles. A dispatch in the write's own cycle is not checked, because

@@ -614,10 +614,22 @@ found the row of the three restarts.
      - medium
      - The queue became 4 dispatch slots that the books with slots take in
        turn, one pair each, with the last free slot kept for a book that holds
-       none. With two or more other books refreshing, a new refresh can still
-       wait for a slot, which is a listed known issue.
-     - make tb-test (latency_shared_lanes, latency_three_books as a known
-       failure), make unit-sched
+       none. With two or more other books refreshing, a new refresh could
+       still wait for a slot (next row).
+     - make tb-test (latency_shared_lanes), make unit-sched
+   * - Two or three other books refresh 256-strike chains and a fourth book's
+       best moves. The others hold every slot, so its first block waits until
+       one of their blocks is done, and its first delta took 41 to 58 cycles
+       (latency_three_books).
+     - medium
+     - A book takes at most two slots, 8 at full size, with the last free one
+       kept for a book that holds none. A book whose refresh has started goes
+       ahead of the others' turns in the pick until its first block is
+       scanned, and in the dispatcher until its first pair is sent. With five
+       or more other books refreshing, a new refresh can still wait for a
+       slot, which is a listed known issue (latency_many_books).
+     - make tb-test (latency_three_books, latency_many_books as a known
+       failure), make unit-sched (new book beside two to four chains)
    * - A book restarts three times in a row, each restart scanning its first
        block into a slot with the old ln S, and the scan of the new ln S waits
        behind them. A dirty strike was dispatched 9 cycles after its refresh

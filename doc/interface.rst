@@ -461,7 +461,7 @@ Latency and throughput
 Figure                                                  Requirement
 ======================================================  ===================
 event beat accepted to first delta beat of its stamp,   40 cycles at most
-at most one other book refreshing
+at most four other books refreshing
 event beat accepted to last delta of a 256-strike       170 cycles at most
 chain, 128 even and 128 odd, engine idle
 sustained event rate with no backpressure               one every 2 cycles
@@ -492,12 +492,13 @@ total                                               39
 The lanes are bound to strike parity, so a chain with E even and O odd strikes
 takes about ``36 + max(E, O)`` cycles. The host should place each chain's
 strikes evenly between even and odd indexes. Refreshes of different books share
-the lanes in turn, one dispatch of an even and an odd strike per book. A
-refresh that starts while another book's refresh holds the lanes therefore
-sends its first pair at most one cycle later than on an idle engine, and its
-chain takes about twice as long while both run. A refresh that starts while
-two or more other books' refreshes hold every dispatch slot waits until one of
-their blocks is done, up to 20 cycles more.
+the lanes in turn, one dispatch of an even and an odd strike per book, and the
+first pair of a new refresh goes ahead of the turns, unless another new
+refresh went ahead in the cycle before. A refresh that starts while at most
+four other books refresh finds a dispatch slot, and each chain takes about as
+many times longer as there are refreshes running. A refresh that starts while
+five or more other books' refreshes hold every slot waits until one of their
+blocks is done.
 
 Commands
 --------

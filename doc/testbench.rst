@@ -728,6 +728,13 @@ latency_three_books   books 0, 1 and 2 with 256 strikes each and book 3 with 32,
                       and book 3's bid moves 0, 4, 10, 30, 60 and 120 cycles after
                       the last of them (``L`` line on book 3 at 40 cycles, whatever
                       the number of other refreshes).
+latency_many_books    books 0 to 14 with 256 strikes each and book 15 with 32,
+                      sigma*sqrt(T) from 0.02 to 0.06, four books to a feed. Four,
+                      five, six, eight or fifteen of the long chains are refreshed
+                      by bid moves in consecutive slots, and book 15's bid moves 0,
+                      4, 10, 30, 60 and 120 cycles after the last of them (``L``
+                      line on book 15 at 40 cycles, and at 40 + 32 per refresh
+                      running for its last delta).
 fold_full_level       65,536 asks of quantity 1 with IDs 0 to 65,535, 5 ticks
                       above the window of book 0, are folded by a slide of +64
                       into one snapshot of 65,536 lots and 65,536 orders. After a
@@ -739,20 +746,30 @@ fold_full_level       65,536 asks of quantity 1 with IDs 0 to 65,535, 5 ticks
 fold_full_level sends 131,095 events at one every 2 cycles, so it is among the
 longest cases and is listed in ``dv/tests/long_cases.txt``.
 
-latency_three_books fails on the current RTL and is listed in
-``dv/tests/known_issues.txt``. The interface note lets a refresh that starts
-while two or more other refreshes hold every dispatch slot wait up to 20
-cycles more, which the 40 cycles of use case 1 do not allow. On seed 1 the
-first delta of book 3 took the cycles below, by the number of other refreshes
-and the gap of book 3's ``E`` line after the last long chain's event.
+latency_many_books fails on the current RTL and is listed in
+``dv/tests/known_issues.txt``. A refresh that starts while five or more other
+refreshes hold every dispatch slot waits until one of their blocks is done,
+which the 40 cycles of use case 1 do not allow. latency_three_books passes. On
+seed 1 the first delta of the short chain's book took the cycles below, by the
+number of other refreshes and the gap of its ``E`` line after the last long
+chain's event (make tb-case).
 
 ===============  =====  =====  ======  ======  ======  =======
 Other refreshes  Gap 0  Gap 4  Gap 10  Gap 30  Gap 60  Gap 120
 ===============  =====  =====  ======  ======  ======  =======
 one              40     39     39      39      39      39
-two              41     39     39      40      40      40
-three            58     54     48      39      46      39
+two              40     39     39      39      39      39
+three            40     39     39      39      39      39
+four             40     39     39      39      39      39
+five             65     61     55      39      45      39
+six              70     66     60      41      46      39
+eight            70     66     60      40      53      57
+fifteen          123    119    113     93      63      50
 ===============  =====  =====  ======  ======  ======  =======
+
+The first three rows are latency_three_books and the others are
+latency_many_books. The last delta of the short chain met its bound in every
+row.
 
 Deliberate test bugs
 --------------------
@@ -1386,8 +1403,8 @@ Trace
        unbalanced_chain, the soak cases, release_full_chain,
        latency_rail_blocks (clean strikes ahead of the dirty ones),
        latency_shared_lanes (another book's refresh in the lanes) and
-       latency_three_books (two and three other refreshes in the lanes, a
-       listed known failure)
+       latency_three_books (two and three other refreshes in the lanes) and
+       latency_many_books (four to fifteen, a listed known failure)
    * - Use case 2: no backpressure at one event every 2 cycles
      - S lines in random_books, dr1_named_commands, reconfig_load, mid_sweep,
        full_random, full_sequential, the slide and soak cases, and
