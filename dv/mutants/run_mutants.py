@@ -318,10 +318,13 @@ def main():
     cases = write_fh_cases(root, build) if any(kind(row["test"]) == FH_TOP for row in rows) else None
 
     # BASELINE
+    # The ladder's slide test at full size, with its full-level folds, used
+    # more than 1,800 s of processor time on a loaded machine, so a baseline
+    # gets an hour.
     def clean(test):
         tree = build / "baseline" / (FH_TOP if kind(test) == FH_TOP else test.replace("/", "_"))
         make_tree(root, tree, {"test": test})
-        return run_test(tree, test, cpus, 1800, cases)
+        return run_test(tree, test, cpus, 3600, cases)
 
     named = {row["test"] for row in rows}
     tests = sorted({baseline_key(test, named) for test in named}, key=lambda test: -WEIGHTS.get(kind(test), 1))
