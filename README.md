@@ -34,12 +34,12 @@ and Known issues gives their figures:
 - a side being built by a slide reports empty, with its window flag, until its
   entering levels are exact;
 - random order IDs fill the table before 65,536 orders, at 44,868;
-- the first delta can take more than 40 cycles while two or more other books
+- the first delta can take more than 40 cycles while five or more other books
   refresh;
 - the block is timed at 450 MHz in ASAP7 before placement as a whole, but
   after routing, with hold checked at the ports, for some units only, because
-  the ladder and the order table have no closed layout and three changed
-  units have not been laid out again with minimum port delays;
+  the ladder and the order table have no closed layout and the changed
+  scheduler has not been laid out again with minimum port delays;
 - the level proof is bounded at 13 steps and does not reach a slide's folds,
   which the same checker follows in every simulation instead.
 
@@ -47,7 +47,7 @@ and Known issues gives their figures:
 | --- | --- |
 | RTL | `rtl/qlb.f`: the eight units with their submodules, the package, the RAM wrapper and its ASAP7 mapping |
 | Interface | `doc/interface.rst` and the C header `sw/include/qlb_regs.h`, which `make lint-regs` checks against each other and against qlb_cfg |
-| Verification | the reference model, 81 top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
+| Verification | the reference model, 82 top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
 | Implementation | the ASAP7 synthesis and timing flow and the layout config of the reduced build |
 | Feed handler | `qlb_fh_top`, a block of its own with A/B line arbitration and gap recovery, whose event output drives the event input (see Feed handler) |
 
@@ -59,8 +59,10 @@ This tree changes the release RTL of `qlb_top` in four places:
   window flag moves outside its own slots, so a mid that a fold brings back is
   refreshed at once (interface note, When a strike is refreshed);
 - the scheduler skips blocks whose rail strikes are clean for the mid, and its
-  block queue became four dispatch slots that the books take in turn, a pair
-  each, so a new refresh is not held behind another book's blocks;
+  block queue became dispatch slots (8 at full size, at most two a book) that
+  the books take in turn, a pair each, with a new refresh's first block picked
+  and sent ahead of the turns, so a new refresh is not held behind the blocks
+  of up to four other refreshing books;
 - the ladder's fold check reads a level's quantity and count as unsigned.
 
 The SDC also gained minimum port delays, so hold is checked at every port and
@@ -179,8 +181,8 @@ reference model.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| top-level cases | every case passes | 80 passed, 0 failed, and latency_three_books failed as listed in the known issues, of 81 cases | make tb-test, and its coverage run in .ci/run |
-| event beat to first delta, event inputs registered | at most 40 cycles | 40 cycles, the worst over every case that measures it but latency_three_books (58 cycles, a listed known failure) | make tb-test |
+| top-level cases | every case passes | 81 passed, 0 failed, and latency_many_books failed as listed in the known issues, of 82 cases | the coverage run of make tb-test's cases in .ci/run |
+| event beat to first delta, event inputs registered | at most 40 cycles | 40 cycles, the worst over every case that measures it but latency_many_books (123 cycles with fifteen other refreshes, a listed known failure) | the coverage run of make tb-test's cases in .ci/run |
 | event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 166 cycles | make tb-test (deltas, restarts) |
 | chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | 174 cycles | make tb-test (unbalanced_chain) |
 | chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | 238 cycles | make tb-test (unbalanced_chain) |
@@ -193,7 +195,7 @@ reference model.
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots left empty for 171 folds (142 stall cycles) | make tb-test (slide_guard) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
 | rebuild add queue against its own cycle model | | 145,304 checks at full size, 140,586 at the small size and 129,291 at the reduced size, 0 failed | make unit-ot_addq |
-| RTL line and branch coverage of the top-level cases | 90% | lines 98.7% (731 of 741), branches 96.3% (1,115 of 1,158), over 81 cases | make coverage |
+| RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (728 of 738), branches 96.3% (1,117 of 1,160), over 82 cases | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
 | deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 3,113 s in the CI run below | make mutants |
 | formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
@@ -207,8 +209,8 @@ reference model.
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). Of the release RTL with the SDC before its minimum port delays, so with hold checked inside the unit only: qlb_mid_log closed with setup 699.3 and 1,295.8 ps, hold 81.0 and 36.4 ps (10,855 cells), qlb_best with setup 535.0 and 1,116.1 ps, hold 73.1 and 9.7 ps (25,545 cells, 2 macros), and qlb_sched with setup 451.1 and 892.9 ps, hold 66.6 and 31.2 ps (36,610 cells, 4 macros), each with every net routed and 0 violations. Those three have not been laid out again, and their RTL has changed since. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | 1 h 25 min on the 8-core build machine beside two layouts, a full-size synthesis and testbench builds, on this tree: 80 and 100 top-level cases passed, 0 failed, latency_three_books and latency_leading_skipped failed as listed, 48 proof tasks passed, 60 of 61 test bugs killed and 1 waived, and every other target passed. The run was not repeated on an idle machine, where the tree before these changes took 29 min 57 s, so the aim is not shown to be met | .ci/run |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). qlb_best closes with 36,488 of 36,488 nets routed, 0 violations, setup 655.1 and 1,197.0 ps, hold 69.0 and 15.7 ps, hold from its inputs 172.7 and 74.0 ps (36,157 cells, 2 macros, 8,937 hold buffers, utilization 47.1%, 2 h 7 min, 10.7 GB). qlb_mid_log closes with 11,853 of 11,853 nets routed, 0 violations, setup 636.8 and 1,265.9 ps, hold 67.7 and 35.5 ps, hold from its inputs 67.7 and 35.5 ps (11,756 cells, 680 hold buffers, utilization 41.3%, 1 h 23 min, 4.2 GB). qlb_sched has not been laid out with the RTL of this tree. Its run was stopped in the detailed route, after global route had left 4.2 ps of setup slack on an input path from the host parameter port through 25 hold buffers into a block window union (41,980 cells before the 7,910 hold buffers, 4 macros). It closed on the release RTL with the SDC before the minimum port delays, with setup 451.1 and 892.9 ps and hold 66.6 and 31.2 ps (36,610 cells), and its rail bounds, dispatch slots and new-refresh priority have been added since. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | Not completed on this tree. A run on a clean clone of the tree before the mutant runner's baseline limit and these notes, beside a layout and testbench runs at a load average above 20, gave 81 and 100 top-level cases passed in the coverage runs with latency_many_books and latency_leading_skipped failing as listed, 48 proof tasks passed, every unit test that finished passed, and 59 of 61 test bugs killed and 1 waived. The mutant run failed because the baseline of ladder_slide/full ran past its 1,800 s of processor time, so its mutant was not run. The limit is now an hour. unit-ladder had not finished after 1 h 30 min, so the run's time and result are not known. The tree before these changes took 45 min in CI | .ci/run |
 
 ## Formal proofs
 
@@ -358,7 +360,7 @@ says whether it misses one of the customer's requirements.
 | A side can report empty during a slide | yes, "top of book stays exact throughout" (use case 3), for the side being built | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. The flag tells the consumer that the side is not exact. |
 | A side's window flag can trail its last fold by two cycles | no, the interface note allows a waiting side until the completion record | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. |
 | Random order IDs fill the table before 65,536 orders | yes, 65,536 live orders, for random IDs | make capacity places 44,868 orders with random IDs and 65,568 with sequential IDs before the first refusal. An order can go only to its set in each half, and a set holds 4 ways, as the specified 16,384 sets of 4 ways and 32-entry CAM give. A refused add is counted as FULL and marks the book stale, as use case 4 asks. |
-| The first delta can take more than 40 cycles while two or more other books refresh | yes, the first delta within 40 cycles (use case 1), while two or more other books refresh | The two lanes take the books that hold dispatch slots in turn, a pair each, from 4 slots, one of them kept for a book that holds none. A book whose refresh starts beside one other refresh sends its first delta within 40 cycles (39 and 40 in latency_shared_lanes). A book that starts while two or more others hold every slot waits until one of their blocks is done: latency_three_books, a listed known failure, measured 41 cycles back to back with two other 256-strike refreshes and 58, 54, 48 and 46 cycles at 0, 4, 10 and 60 cycles behind three (make tb-test). The latency table of the interface note states the condition. |
+| The first delta can take more than 40 cycles while five or more other books refresh | yes, the first delta within 40 cycles (use case 1), while five or more other books refresh | The lanes take the books that hold dispatch slots in turn, a pair each, from 8 slots at full size. A book holds at most two, and the last free slot is kept for a book that holds none, so a new refresh finds a slot while at most four other books refresh, and its first block is picked and sent ahead of the turns. latency_three_books (one to three other refreshes) and the four-book rows of latency_many_books took 39 and 40 cycles. A book that starts while five or more others hold every slot waits until one of their blocks is done: latency_many_books, a listed known failure, measured up to 65, 70, 70 and 123 cycles with five, six, eight and fifteen other 256-strike refreshes (make tb-case). Meeting the bound for every book at once needs a slot for each book, two for full rate, which this tree does not have. The latency table of the interface note states the condition. |
 | Command reports rely on a fixed lag | no | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | Reserved sched kinds are accepted | no, the interface note reserves them | Kinds 5 to 7 of SCMD_PUSH are queued, do nothing and report status OK. |
 
@@ -366,7 +368,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing with hold checked at the ports for three units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros (make gl-synth, before the order table's rebuild add queue was cut to 16 entries at that size), so `make pnr` lays the block out unit by unit. With minimum port delays in the SDC, `qlb_delta`, `qlb_ingress` and `qlb_cfg` close on this tree (make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg). `qlb_mid_log`, `qlb_best` and `qlb_sched` closed on the release RTL with the SDC before those delays, so their hold was checked inside the unit only, and they have not been laid out again. Their RTL has changed since, and the scheduler's rail bounds and dispatch slots add logic whose layout is not known. Three runs of `qlb_ladder` (two of an earlier tree and one of the release RTL) reached the detailed route and were stopped or killed there, the last after 1 h 16 min with 5,259 violations at 60% of its second iteration and 387.4 ps of setup slack after global route, so the ladder needs more room around its 18 tiles. The order table is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_rows, make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing with hold checked at the ports for five units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros (make gl-synth, before the order table's rebuild add queue was cut to 16 entries at that size), so `make pnr` lays the block out unit by unit. With minimum port delays in the SDC, `qlb_delta`, `qlb_ingress`, `qlb_cfg`, `qlb_best` and `qlb_mid_log` close on this tree (make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_mid_log). `qlb_sched` closed on the release RTL with the SDC before those delays, so its hold was checked inside the unit only, and it has not been laid out again. Its RTL has changed since, and its rail bounds, dispatch slots and new-refresh priority add logic whose routed layout is not known. A run on this tree was stopped in its detailed route, with 4.2 ps of setup slack after global route on an input path that the hold repair lengthened (see `syn/README.rst`). Three runs of `qlb_ladder` (two of an earlier tree and one of the release RTL) reached the detailed route and were stopped or killed there, the last after 1 h 16 min with 5,259 violations at 60% of its second iteration and 387.4 ps of setup slack after global route, so the ladder needs more room around its 18 tiles. The order table is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_rows, make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. See `syn/README.rst`. |
 | RAM wire share is scaled, not measured, at full size | no | After routing at the reduced size, `qlb_best`'s leaf RAMs lost at most 90 ps (read data) and `qlb_delta`'s RAMs at most 106 ps (parameter read data), 327 ps (parameter write data) and 134 ps (last-delta address). Scaled by the square root of the full-size tile count, the delta's parameter write data keeps 330 ps of its 1,933.5 ps before placement, the smallest margin, so no RAM path was re-registered (see `syn/README.rst`). No full-size array has been placed. The ladder's figures are from global route only: address and enable nets lost 320 to 610 ps, write data at most 379 ps and read data at most 242 ps. |
 
 ### Feed handler
