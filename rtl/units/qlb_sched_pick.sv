@@ -43,8 +43,7 @@ module qlb_sched_pick
   block_vec_t eligible;
   book_vec_t  book_has;
   book_vec_t  book_new;
-  book_vec_t  book_later;
-  book_vec_t  new_later;
+  book_vec_t  book_after;
   book_vec_t  book_first;
   book_vec_t  new_r;
   book_t      grant;  // the last selection while no book has work
@@ -61,23 +60,16 @@ module qlb_sched_pick
       end
       book_has[u]   = |(eligible & of_book) && i_ready[u] && i_room[u];
       book_new[u]   = book_has[u] && new_r[u] && !(sel_valid_r && (sel_book_r == book_t'(u)));
-      book_later[u] = book_has[u] && (u > 32'(sel_book_r));
-      new_later[u]  = book_new[u] && (u > 32'(sel_book_r));
+      book_after[u] = (u > 32'(sel_book_r));
     end
 
     begin
+      book_vec_t pool;
       book_vec_t request;
       book_vec_t lower;
-      if (new_later != '0) begin
-        request = new_later;
-      end else if (book_new != '0) begin
-        request = book_new;
-      end else if (book_later != '0) begin
-        request = book_later;
-      end else begin
-        request = book_has;
-      end
-      lower = request << 1;
+      pool    = (book_new != '0) ? book_new : book_has;
+      request = ((pool & book_after) != '0) ? (pool & book_after) : pool;
+      lower   = request << 1;
       for (int step = 1; step < NUM_BOOKS; step *= 2) begin
         lower |= lower << step;
       end
