@@ -175,81 +175,57 @@ def case_latency_shared_lanes():
     return case
 
 
-def case_latency_three_books():
-    case = Case('latency_three_books')
+def beside_long_chains(name, seed, instr_base, longs, runs, last_bound):
+    """Books 0 to longs - 1 with 256 strikes each and book longs with 32. Each run refreshes some of
+    the long chains by bid moves in consecutive slots and then moves the short chain's bid."""
+    case = Case(name)
     own_ranges(case)
-    rng = random.Random(31744)
+    rng = random.Random(seed)
     centre = 10240
-    books = [(book, book, 0xB00 + book, 8192) for book in range(4)]
+    short_book = longs
+    books = [(book % 4, book, instr_base + book, 8192) for book in range(longs + 1)]
     bind(case, books)
     for feed, book, instr, _ in books:
         case.add(instr, BID, 1, centre - 10, 5, feed=feed)
         case.add(instr, ASK, 2, centre + 10, 5, feed=feed)
     case.quiet()
-    long_chains = [list(range(256 * book, 256 * (book + 1))) for book in range(3)]
-    short = list(range(768, 800))
+    long_chains = [list(range(256 * book, 256 * (book + 1))) for book in range(longs)]
+    short = list(range(256 * longs, 256 * longs + 32))
     for book, strikes in enumerate(long_chains):
-        chain(case, book, book, near_chain(rng, strikes, 2 * centre, (0.02, 0.06)), unsub_filler(case, book))
-    chain(case, 3, 3, near_chain(rng, short, 2 * centre, (0.02, 0.06)), unsub_filler(case, 3))
+        chain(case, book % 4, book, near_chain(rng, strikes, 2 * centre, (0.02, 0.06)), unsub_filler(case, book % 4))
+    chain(case, short_book % 4, short_book, near_chain(rng, short, 2 * centre, (0.02, 0.06)),
+          unsub_filler(case, short_book % 4))
     case.idle(SETTLE)
 
     def every_strike(book, strikes):
         record = case.pending[book]
         assert record['exact'] and sorted(record['emitted']) == strikes, f'{case.name}: book {book} refresh'
 
-    # Q between runs, because three 256-strike chains in turn outlast the model's settle time
+    # Q between runs, because several 256-strike chains in turn outlast the model's settle time
     step = 0
-    for others in (1, 2, 3):
-        case.note(f'book 3 moves while {others} other books refresh 256 strikes')
+    for others in runs:
+        case.note(f'book {short_book} moves while {others} other books refresh 256 strikes')
         for gap in (0, 4, 10, 30, 60, 120):
             step += 1
             for book in range(others):
-                case.modify(0xB00 + book, 1, centre - 10 + (8 if step % 2 else 0), 5, feed=book)
+                case.modify(instr_base + book, 1, centre - 10 + (8 if step % 2 else 0), 5, feed=book % 4)
                 every_strike(book, long_chains[book])
-            case.modify(0xB03, 1, centre - 10 + (4 if step % 2 else 0), 5, feed=3, gap=gap, latency=(40, 170))
-            every_strike(3, short)
+            case.modify(instr_base + short_book, 1, centre - 10 + (4 if step % 2 else 0), 5, feed=short_book % 4,
+                        gap=gap, latency=(40, last_bound(others)))
+            every_strike(short_book, short)
             case.quiet()
     return case
+
+
+def case_latency_three_books():
+    return beside_long_chains('latency_three_books', 31744, 0xB00, 3, (1, 2, 3), lambda others: 170)
 
 
 def case_latency_many_books():
-    case = Case('latency_many_books')
-    own_ranges(case)
-    rng = random.Random(3840)
-    centre = 10240
-    books = [(book % 4, book, 0xC00 + book, 8192) for book in range(16)]
-    bind(case, books)
-    for feed, book, instr, _ in books:
-        case.add(instr, BID, 1, centre - 10, 5, feed=feed)
-        case.add(instr, ASK, 2, centre + 10, 5, feed=feed)
-    case.quiet()
-    long_chains = [list(range(256 * book, 256 * (book + 1))) for book in range(15)]
-    short = list(range(3840, 3872))
-    for book, strikes in enumerate(long_chains):
-        feed = book % 4
-        chain(case, feed, book, near_chain(rng, strikes, 2 * centre, (0.02, 0.06)), unsub_filler(case, feed))
-    chain(case, 3, 15, near_chain(rng, short, 2 * centre, (0.02, 0.06)), unsub_filler(case, 3))
-    case.idle(SETTLE)
-
-    def every_strike(book, strikes):
-        record = case.pending[book]
-        assert record['exact'] and sorted(record['emitted']) == strikes, f'{case.name}: book {book} refresh'
-
-    step = 0
-    for others in (4, 5, 6, 8, 15):
-        case.note(f'book 15 moves while {others} other books refresh 256 strikes')
-        for gap in (0, 4, 10, 30, 60, 120):
-            step += 1
-            for book in range(others):
-                case.modify(0xC00 + book, 1, centre - 10 + (8 if step % 2 else 0), 5, feed=book % 4)
-                every_strike(book, long_chains[book])
-            # The lanes take the books in turn, so the short chain's last delta is bounded by its
-            # pairs times the refreshes running, twice over for the cycles that first pairs jump
-            last = 40 + len(short) * (others + 1)
-            case.modify(0xC0F, 1, centre - 10 + (4 if step % 2 else 0), 5, feed=3, gap=gap, latency=(40, last))
-            every_strike(15, short)
-            case.quiet()
-    return case
+    # The lanes take the books in turn, so the short chain's last delta is bounded by its pairs
+    # times the refreshes running, twice over for the cycles that first pairs jump
+    return beside_long_chains('latency_many_books', 3840, 0xC00, 15, (4, 5, 6, 8, 15),
+                              lambda others: 40 + 32 * (others + 1))
 
 
 # FOLD OF A FULL LEVEL

@@ -1264,6 +1264,7 @@ module tb_sched;
       seq_t stamp;
       seq_t chain_stamp[NUM_BOOKS];
       int   start;
+      int   wait_cycles;
       for (int u = 0; u < others; u++) begin
         mid(u, base_ln + ln_t'(spacing) * 16 * ((u % 2) ? -1 : 1));
         chain_stamp[u] = feed_seq[feed_of(u)];
@@ -1273,11 +1274,11 @@ module tb_sched;
       start = cyc + 1;
       mid(others, base_ln + ln_t'(spacing) * 8);
       quiesce();
-      if (first_wait(others, stamp, start) > worst) worst = first_wait(others, stamp, start);
-      check(first_wait(others, stamp, start) >= 0
-            && first_wait(others, stamp, start) <= SCHED_SHARE, $sformatf(
+      wait_cycles = first_wait(others, stamp, start);
+      if (wait_cycles > worst) worst = wait_cycles;
+      check(wait_cycles >= 0 && wait_cycles <= SCHED_SHARE, $sformatf(
             "new book %0d %0d: first dispatch %0d cycles after its token", others, spacing,
-            first_wait(others, stamp, start)));
+            wait_cycles));
       for (int u = 0; u < others; u++) begin
         check(dispatched_with(chain_stamp[u], u * CHAIN_STRIKES, CHAIN_STRIKES)
               == CHAIN_STRIKES, $sformatf(

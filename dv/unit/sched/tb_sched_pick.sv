@@ -86,19 +86,22 @@ module tb_sched_pick;
     return -1;
   endfunction
 
+  // Every owned block marked in the model and every book restarted
+  task automatic restart_all();
+    for (int b = 0; b < NUM_BLOCKS; b++) todo[b] = owner_valid[b];
+    @(negedge clk);
+    restart = '1;
+    @(negedge clk);
+    restart = '0;
+  endtask
+
   // One round: every owned block is marked, then the issues are followed to the end
   task automatic run_round(string name, bit backpressure);
     int issues = 0;
     int expected = 0;
     int idle = 0;
-    for (int b = 0; b < NUM_BLOCKS; b++) begin
-      todo[b] = owner_valid[b];
-      expected += int'(owner_valid[b]);
-    end
-    @(negedge clk);
-    restart = '1;
-    @(negedge clk);
-    restart = '0;
+    for (int b = 0; b < NUM_BLOCKS; b++) expected += int'(owner_valid[b]);
+    restart_all();
     while (idle < 20) begin
       @(negedge clk);
       room = backpressure ? ($urandom_range(0, 2) != 0) : 1'b1;
@@ -136,11 +139,7 @@ module tb_sched_pick;
     int book = -1;
     int idle = 0;
     bit pulse = 1'b0;
-    for (int b = 0; b < NUM_BLOCKS; b++) todo[b] = owner_valid[b];
-    @(negedge clk);
-    restart = '1;
-    @(negedge clk);
-    restart = '0;
+    restart_all();
     while (idle < 20) begin
       @(negedge clk);
       restart = pulse ? book_vec_t'(1) << book : '0;
