@@ -269,14 +269,27 @@ module tb_qlb_ladder_slide;
     end
     entry = '{cycle: cycle, book: book, side: side, price: price, qty: qty, count: count};
     changes.push_back(entry);
+    forget_changes();
+  endfunction
+
+  // Changes older than HISTORY cycles are never rewound. Dropping them every
+  // cycle keeps each lookup short after a burst, such as a full level's adds.
+  function automatic void forget_changes();
     while ((changes.size() > 0) && (changes[0].cycle < cycle - HISTORY)) begin
       void'(changes.pop_front());
+    end
+  endfunction
+
+  function automatic void rewind_check(int when);
+    if (when < cycle - HISTORY) begin
+      fail($sformatf("level rewound to cycle %0d, past the %0d cycles kept", when, HISTORY));
     end
   endfunction
 
   function automatic void level_at(int book, int side, longint price, int when, output longint qty,
                                    output int count);
     longint key;
+    rewind_check(when);
     key   = level_key(book, side, price);
     qty   = agg_qty.exists(key) ? agg_qty[key] : 0;
     count = agg_count.exists(key) ? agg_count[key] : 0;
@@ -300,6 +313,7 @@ module tb_qlb_ladder_slide;
   endfunction
 
   function automatic bit block_changed(int book, int side, int block, int when);
+    rewind_check(when);
     foreach (changes[i]) begin
       if ((changes[i].cycle > when) && (changes[i].book == book) && (changes[i].side == side)
           && in_window(book, changes[i].price) && (tick_of(changes[i].price) / LEAF_BITS == block)) begin
@@ -1502,6 +1516,7 @@ module tb_qlb_ladder_slide;
   always @(negedge clk) begin
     if (running) begin
       cycle++;
+      forget_changes();
       check_cycle();
       walk_cycle();
       credit_cycle();
