@@ -318,9 +318,9 @@ def main():
     cases = write_fh_cases(root, build) if any(kind(row["test"]) == FH_TOP for row in rows) else None
 
     # BASELINE
-    # The ladder's slide test at full size, with its full-level folds, used
-    # more than 1,800 s of processor time on a loaded machine, so a baseline
-    # gets an hour.
+    # A baseline gets an hour of processor time, far above the longest one
+    # (the ladder's slide test at full size), so that a loaded machine cannot
+    # make it time out.
     def clean(test):
         tree = build / "baseline" / (FH_TOP if kind(test) == FH_TOP else test.replace("/", "_"))
         make_tree(root, tree, {"test": test})
