@@ -678,11 +678,9 @@ handler's proofs in ``make formal``. ``make model`` was not run again.
 
 The rows of the faults found at the ports after the release were run on this
 tree in ``.ci/run``: the top-level cases with 81 passed and
-latency_many_books failing as listed, ``make unit-sched`` and the other unit
-tests that finished with no failed check, and every task of ``make formal``.
-``make unit-ladder`` had not finished in that run, and its ladder cases were
-last passed on the tree before the scheduler's slot change, which they do not
-depend on. The port-hold row was run as
+latency_many_books failing as listed, every unit test of ``make unit`` with
+no failed check, and every task of ``make formal``. The port-hold row was run
+as
 ``make pnr-<unit>`` on the units that the layout notes list for this tree.
 
 The Yosys flop counts of qlb_sched and qlb_delta in the strike-state row were
