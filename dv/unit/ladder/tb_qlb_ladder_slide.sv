@@ -87,13 +87,9 @@ module tb_qlb_ladder_slide;
     end
   endfunction
 
-  function automatic void check(bit good, string text);
-    if (good) begin
-      passed++;
-    end else begin
-      fail(text);
-    end
-  endfunction
+  // A check's message is formatted only when it fails. As a function argument it
+  // was formatted for every passing check too, which took most of the run.
+  `define CHECK(good, text) if (good) passed++; else fail(text)
 
   // RANDOM HELPERS
   function automatic bit chance(int percent);
@@ -1055,27 +1051,27 @@ module tb_qlb_ladder_slide;
       end
     end
     if (entry.kind == EXPECT_NONE) begin
-      check(!present, $sformatf("update of book %0d side %0d price %0d that must stay quiet",
-                                entry.book, entry.side, entry.price));
-      check(!out_occ.valid, "occupancy update without a level update");
+      `CHECK(!present, $sformatf("update of book %0d side %0d price %0d that must stay quiet",
+                                 entry.book, entry.side, entry.price));
+      `CHECK(!out_occ.valid, "occupancy update without a level update");
       return;
     end
-    check(present && (int'(out_upd.book) == entry.book) && (int'(out_upd.side) == entry.side)
-          && (longint'(out_upd.price) == entry.price) && (longint'(out_upd.qty) == entry.qty)
-          && (int'(out_upd.count) == entry.count),
-          $sformatf("o_upd %0d book %0d side %0d price %0d qty %0d count %0d, want %0d %0d %0d %0d %0d",
-                    out_upd.valid, out_upd.book, out_upd.side, out_upd.price, out_upd.qty,
-                    out_upd.count, entry.book, entry.side, entry.price, entry.qty, entry.count));
+    `CHECK(present && (int'(out_upd.book) == entry.book) && (int'(out_upd.side) == entry.side)
+           && (longint'(out_upd.price) == entry.price) && (longint'(out_upd.qty) == entry.qty)
+           && (int'(out_upd.count) == entry.count),
+           $sformatf("o_upd %0d book %0d side %0d price %0d qty %0d count %0d, want %0d %0d %0d %0d %0d",
+                     out_upd.valid, out_upd.book, out_upd.side, out_upd.price, out_upd.qty,
+                     out_upd.count, entry.book, entry.side, entry.price, entry.qty, entry.count));
     if (present && out_occ.valid && (window_change[entry.book] <= entry.issued)) begin
       logic [LEAF_BITS-1:0]    leaf;
       logic [SUMMARY_BITS-1:0] summary;
       expected_occ(entry.book, entry.side, tick / LEAF_BITS, entry.issued, leaf, summary);
       stat_occ_checks++;
-      check((int'(out_occ.leaf_index) == tick / LEAF_BITS) && (out_occ.leaf == leaf)
-            && (out_occ.summary == summary),
-            $sformatf("o_occ book %0d side %0d leaf %0d %h summary %h, want %0d %h %h",
-                      entry.book, entry.side, out_occ.leaf_index, out_occ.leaf, out_occ.summary,
-                      tick / LEAF_BITS, leaf, summary));
+      `CHECK((int'(out_occ.leaf_index) == tick / LEAF_BITS) && (out_occ.leaf == leaf)
+             && (out_occ.summary == summary),
+             $sformatf("o_occ book %0d side %0d leaf %0d %h summary %h, want %0d %h %h",
+                       entry.book, entry.side, out_occ.leaf_index, out_occ.leaf, out_occ.summary,
+                       tick / LEAF_BITS, leaf, summary));
     end
   endfunction
 
@@ -1129,9 +1125,9 @@ module tb_qlb_ladder_slide;
         side = int'(out_slide_occ.side);
         if (window_change[book] <= cycle - LATENCY) begin
           expected_occ(book, side, int'(out_slide_occ.leaf_index), cycle - LATENCY, leaf, summary);
-          check((out_slide_occ.leaf == leaf) && (out_slide_occ.summary == summary),
-                $sformatf("summary update book %0d side %0d leaf %h summary %h, want %h %h", book,
-                          side, out_slide_occ.leaf, out_slide_occ.summary, leaf, summary));
+          `CHECK((out_slide_occ.leaf == leaf) && (out_slide_occ.summary == summary),
+                 $sformatf("summary update book %0d side %0d leaf %h summary %h, want %h %h", book,
+                           side, out_slide_occ.leaf, out_slide_occ.summary, leaf, summary));
         end
       end
       return;
@@ -1141,8 +1137,8 @@ module tb_qlb_ladder_slide;
     if (out_snap.done && (late_until[book] >= cycle) && (late_slide[book].phase == SLIDE_AFTER)) begin
       credit_due.push_back(cycle + int'($urandom_range(2, 9)));
       credits_out++;
-      check((longint'(out_snap.price) == late_slide[book].new_base)
-            && (int'(out_snap.feed) == late_slide[book].feed), "late completion record");
+      `CHECK((longint'(out_snap.price) == late_slide[book].new_base)
+             && (int'(out_snap.feed) == late_slide[book].feed), "late completion record");
       late_slide[book].phase = SLIDE_NONE;
       if (completion_owed == book) begin
         completion_owed = -1;
@@ -1153,12 +1149,12 @@ module tb_qlb_ladder_slide;
                    out_snap.price));
     credit_due.push_back(cycle + int'($urandom_range(2, 9)));
     credits_out++;
-    check(credits_out <= FOLD_CREDITS, "more snapshots out than fold credits");
-    check(slide[book].phase == SLIDE_AFTER, $sformatf("snapshot of book %0d with no fold under way", book));
-    check(int'(out_snap.feed) == slide[book].feed, "snapshot feed");
-    check(out_snap.seq == sequence_before(slide[book].feed, fold_cycle),
-          $sformatf("snapshot sequence %0d, want %0d", out_snap.seq,
-                    sequence_before(slide[book].feed, fold_cycle)));
+    `CHECK(credits_out <= FOLD_CREDITS, "more snapshots out than fold credits");
+    `CHECK(slide[book].phase == SLIDE_AFTER, $sformatf("snapshot of book %0d with no fold under way", book));
+    `CHECK(int'(out_snap.feed) == slide[book].feed, "snapshot feed");
+    `CHECK(out_snap.seq == sequence_before(slide[book].feed, fold_cycle),
+           $sformatf("snapshot sequence %0d, want %0d", out_snap.seq,
+                     sequence_before(slide[book].feed, fold_cycle)));
     if (out_snap.done) begin
       int missing;
       missing = 0;
@@ -1169,10 +1165,10 @@ module tb_qlb_ladder_slide;
           end
         end
       end
-      check(missing == 0, $sformatf("slide of book %0d completed with %0d touched levels unfolded",
-                                    book, missing));
-      check(!out_slide_occ.valid, "occupancy update with the completion record");
-      check(longint'(out_snap.price) == slide[book].new_base, "completion record price");
+      `CHECK(missing == 0, $sformatf("slide of book %0d completed with %0d touched levels unfolded",
+                                     book, missing));
+      `CHECK(!out_slide_occ.valid, "occupancy update with the completion record");
+      `CHECK(longint'(out_snap.price) == slide[book].new_base, "completion record price");
       if (completion_owed == book) begin
         completion_owed = -1;
       end
@@ -1187,23 +1183,23 @@ module tb_qlb_ladder_slide;
       stat_both_folding++;
     end
     last_fold_cycle[side] = cycle;
-    check(entering(book, side, longint'(out_snap.price)),
-          $sformatf("snapshot of book %0d side %0d price %0d outside the entering range", book,
-                    side, out_snap.price));
-    check(touched[book][side][tick] && !snapped[book][side][tick],
-          $sformatf("snapshot of book %0d side %0d price %0d not touched or folded twice", book,
-                    side, out_snap.price));
+    `CHECK(entering(book, side, longint'(out_snap.price)),
+           $sformatf("snapshot of book %0d side %0d price %0d outside the entering range", book,
+                     side, out_snap.price));
+    `CHECK(touched[book][side][tick] && !snapped[book][side][tick],
+           $sformatf("snapshot of book %0d side %0d price %0d not touched or folded twice", book,
+                     side, out_snap.price));
     if (slide[book].any_snap[side]) begin
-      check((side == SIDE_BID) ? (longint'(out_snap.price) < slide[book].last_snap_price[side])
-                               : (longint'(out_snap.price) > slide[book].last_snap_price[side]),
-            "folds not in order from the market outward");
+      `CHECK((side == SIDE_BID) ? (longint'(out_snap.price) < slide[book].last_snap_price[side])
+                                : (longint'(out_snap.price) > slide[book].last_snap_price[side]),
+             "folds not in order from the market outward");
     end
     slide[book].any_snap[side] = 1'b1;
     slide[book].last_snap_price[side] = longint'(out_snap.price);
     level_at(book, side, longint'(out_snap.price), fold_cycle, qty, count);
-    check((longint'(out_snap.qty) == qty) && (int'(out_snap.count) == count),
-          $sformatf("snapshot book %0d side %0d price %0d qty %0d count %0d, want %0d %0d", book,
-                    side, out_snap.price, out_snap.qty, out_snap.count, qty, count));
+    `CHECK((longint'(out_snap.qty) == qty) && (int'(out_snap.count) == count),
+           $sformatf("snapshot book %0d side %0d price %0d qty %0d count %0d, want %0d %0d", book,
+                     side, out_snap.price, out_snap.qty, out_snap.count, qty, count));
     snapped[book][side][tick] = 1'b1;
     make_live(book, side, tick, fold_cycle);
     if (out_slide_occ.valid && (window_change[book] <= fold_cycle)) begin
@@ -1211,11 +1207,11 @@ module tb_qlb_ladder_slide;
       logic [SUMMARY_BITS-1:0] summary;
       expected_occ(book, side, tick / LEAF_BITS, fold_cycle, leaf, summary);
       stat_occ_checks++;
-      check((int'(out_slide_occ.book) == book) && (int'(out_slide_occ.side) == side)
-            && (int'(out_slide_occ.leaf_index) == tick / LEAF_BITS) && (out_slide_occ.leaf == leaf)
-            && (out_slide_occ.summary == summary),
-            $sformatf("fold occupancy book %0d side %0d leaf %h summary %h, want %h %h", book, side,
-                      out_slide_occ.leaf, out_slide_occ.summary, leaf, summary));
+      `CHECK((int'(out_slide_occ.book) == book) && (int'(out_slide_occ.side) == side)
+             && (int'(out_slide_occ.leaf_index) == tick / LEAF_BITS) && (out_slide_occ.leaf == leaf)
+             && (out_slide_occ.summary == summary),
+             $sformatf("fold occupancy book %0d side %0d leaf %h summary %h, want %h %h", book, side,
+                       out_slide_occ.leaf, out_slide_occ.summary, leaf, summary));
     end else if (!out_slide_occ.valid) begin
       fail("fold without its occupancy update");
     end
@@ -1229,7 +1225,7 @@ module tb_qlb_ladder_slide;
     oldest = -1;
     for (int b = 0; b < NUM_BOOKS; b++) begin
       // The completion record of the slide before may still be on its way
-      check(!(walk_active && (walk_book == b)), "slide request while another slide is built");
+      `CHECK(!(walk_active && (walk_book == b)), "slide request while another slide is built");
       if (slide[b].phase == SLIDE_AFTER) begin
         completion_owed = b;
         completion_since = cycle;
@@ -1242,16 +1238,16 @@ module tb_qlb_ladder_slide;
       fail("slide request with no slide waiting");
       return;
     end
-    check((int'(out_slide_req.book) == oldest)
-          && (int'(out_slide_req.epoch) == slide[oldest].epoch)
-          && (longint'(out_slide_req.base) == slide[oldest].new_base)
-          && (longint'(out_slide_req.enter_lo) == slide[oldest].enter_lo)
-          && (longint'(out_slide_req.enter_hi) == slide[oldest].enter_hi)
-          && (out_slide_req.build == slide[oldest].build),
-          $sformatf("slide request book %0d base %0d range %0d %0d build %b, want %0d %0d %0d %0d %b",
-                    out_slide_req.book, out_slide_req.base, out_slide_req.enter_lo,
-                    out_slide_req.enter_hi, out_slide_req.build, oldest, slide[oldest].new_base,
-                    slide[oldest].enter_lo, slide[oldest].enter_hi, slide[oldest].build));
+    `CHECK((int'(out_slide_req.book) == oldest)
+           && (int'(out_slide_req.epoch) == slide[oldest].epoch)
+           && (longint'(out_slide_req.base) == slide[oldest].new_base)
+           && (longint'(out_slide_req.enter_lo) == slide[oldest].enter_lo)
+           && (longint'(out_slide_req.enter_hi) == slide[oldest].enter_hi)
+           && (out_slide_req.build == slide[oldest].build),
+           $sformatf("slide request book %0d base %0d range %0d %0d build %b, want %0d %0d %0d %0d %b",
+                     out_slide_req.book, out_slide_req.base, out_slide_req.enter_lo,
+                     out_slide_req.enter_hi, out_slide_req.build, oldest, slide[oldest].new_base,
+                     slide[oldest].enter_lo, slide[oldest].enter_hi, slide[oldest].build));
     slide[oldest].phase = SLIDE_BUILD;
     note($sformatf("request book %0d", oldest));
     walk_start(out_slide_req);
@@ -1271,15 +1267,15 @@ module tb_qlb_ladder_slide;
     if ((exp_cmds.size() > 0) && (exp_cmds[0].due == cycle)) begin
       exp_cmd_t entry;
       entry = exp_cmds.pop_front();
-      check(out_cmd_done.valid && (out_cmd_done.tag == entry.tag) && (out_cmd_done.status == entry.status),
-            $sformatf("slide command of book %0d reported %0d status %0d, want %0d", entry.book,
-                      out_cmd_done.valid, out_cmd_done.status, entry.status));
-      check(out_cnt.valid == (entry.status != CMD_ST_OK), "CMD_REJ count of a slide");
+      `CHECK(out_cmd_done.valid && (out_cmd_done.tag == entry.tag) && (out_cmd_done.status == entry.status),
+             $sformatf("slide command of book %0d reported %0d status %0d, want %0d", entry.book,
+                       out_cmd_done.valid, out_cmd_done.status, entry.status));
+      `CHECK(out_cnt.valid == (entry.status != CMD_ST_OK), "CMD_REJ count of a slide");
       if (out_cnt.valid) begin
-        check((out_cnt.code == CNT_CMD_REJ) && (int'(out_cnt.index) == entry.book), "CMD_REJ count fields");
+        `CHECK((out_cnt.code == CNT_CMD_REJ) && (int'(out_cnt.index) == entry.book), "CMD_REJ count fields");
       end
     end else begin
-      check(!out_cmd_done.valid && !out_cnt.valid, "slide report or count with no slide command");
+      `CHECK(!out_cmd_done.valid && !out_cnt.valid, "slide report or count with no slide command");
     end
     while ((exp_metas.size() > 0) && (exp_metas[0].due < cycle)) begin
       fail("slot lost");
@@ -1288,7 +1284,7 @@ module tb_qlb_ladder_slide;
     if ((exp_metas.size() > 0) && (exp_metas[0].due == cycle)) begin
       exp_meta_t entry;
       entry = exp_metas.pop_front();
-      check(out_meta === entry.meta, $sformatf("o_meta %h, want %h", out_meta, entry.meta));
+      `CHECK(out_meta === entry.meta, $sformatf("o_meta %h, want %h", out_meta, entry.meta));
     end else if (out_meta.valid) begin
       fail("unexpected slot");
     end
@@ -1299,8 +1295,8 @@ module tb_qlb_ladder_slide;
       any_queued |= (slide[b].phase == SLIDE_QUEUED);
       // A completion clears the flag before its record reaches the check
       if (slide[b].phase != SLIDE_AFTER) begin
-        check(out_pending[b] == (slide[b].phase != SLIDE_NONE),
-              $sformatf("o_slide_pending of book %0d", b));
+        `CHECK(out_pending[b] == (slide[b].phase != SLIDE_NONE),
+               $sformatf("o_slide_pending of book %0d", b));
       end
     end
     if (any_active || !any_queued) begin
@@ -1316,7 +1312,7 @@ module tb_qlb_ladder_slide;
       fail("slide request before the slide ahead of it completed");
       completion_owed = -1;
     end
-    check(cycle - queued_since < START_LIMIT, "queued slide not started");
+    `CHECK(cycle - queued_since < START_LIMIT, "queued slide not started");
   endfunction
 
   // Window flags of books that are queued or building, and of books with no slide
@@ -1369,9 +1365,9 @@ module tb_qlb_ladder_slide;
         end
         if (stable && (flag_hist[0][b][s] != 2)) begin
           stat_window_checks++;
-          check(out_window[s][b] == flag_hist[0][b][s][0],
-                $sformatf("window flag book %0d side %0d is %0d, want %0d", b, s, out_window[s][b],
-                          flag_hist[0][b][s]));
+          `CHECK(out_window[s][b] == flag_hist[0][b][s][0],
+                 $sformatf("window flag book %0d side %0d is %0d, want %0d", b, s, out_window[s][b],
+                           flag_hist[0][b][s]));
         end
       end
     end
@@ -1382,9 +1378,9 @@ module tb_qlb_ladder_slide;
       return;
     end
     stat_holds++;
-    check((busy_slots[0] >= guard_limit) || (busy_slots[1] >= guard_limit),
-          $sformatf("slot hold after %0d and %0d busy slots, limit %0d", busy_slots[0],
-                    busy_slots[1], guard_limit));
+    `CHECK((busy_slots[0] >= guard_limit) || (busy_slots[1] >= guard_limit),
+           $sformatf("slot hold after %0d and %0d busy slots, limit %0d", busy_slots[0],
+                     busy_slots[1], guard_limit));
     hold_owed = 2;
     busy_slots = '{0, 0};
   endfunction
@@ -1756,9 +1752,9 @@ module tb_qlb_ladder_slide;
     request_slide(0, LEAF_BITS);
     run(40, 1);
     drain(20000);
-    check(stat_refused[CMD_ST_SLIDE_ARG] >= 6, "SLIDE_ARG cases");
-    check(stat_refused[CMD_ST_SLIDE_BEST] >= 1, "SLIDE_BEST cases");
-    check(stat_refused[CMD_ST_SLIDE_BUSY] >= 1, "SLIDE_BUSY cases");
+    `CHECK(stat_refused[CMD_ST_SLIDE_ARG] >= 6, "SLIDE_ARG cases");
+    `CHECK(stat_refused[CMD_ST_SLIDE_BEST] >= 1, "SLIDE_BEST cases");
+    `CHECK(stat_refused[CMD_ST_SLIDE_BUSY] >= 1, "SLIDE_BUSY cases");
     report_case("refusals", start_failed, start_cycle);
 
     // Both sides built and folded at once
@@ -1810,7 +1806,7 @@ module tb_qlb_ladder_slide;
     run(2000, 1);
     traffic = directed_traffic();
     drain(20000);
-    check(stat_holds > 0, "guard never left a slot empty");
+    `CHECK(stat_holds > 0, "guard never left a slot empty");
     report_case("guard", start_failed, start_cycle);
 
     // Fold credits withheld, then returned
@@ -1825,7 +1821,7 @@ module tb_qlb_ladder_slide;
     request_slide(0, -2 * LEAF_BITS);
     wait_phase(0, SLIDE_AFTER, 200000);
     run(400, 1);
-    check(credits_out == FOLD_CREDITS, $sformatf("%0d snapshots out with credits withheld", credits_out));
+    `CHECK(credits_out == FOLD_CREDITS, $sformatf("%0d snapshots out with credits withheld", credits_out));
     withhold = 0;
     drain(20000);
     report_case("credits_withheld", start_failed, start_cycle);
@@ -1916,15 +1912,15 @@ module tb_qlb_ladder_slide;
     folds_before = stat_folds;
     request_slide(0, -(NUM_TICKS - LEAF_BITS));
     accept_at = slide[0].accept_cycle;
-    check(slide[0].phase != SLIDE_NONE, "budget slide refused");
+    `CHECK(slide[0].phase != SLIDE_NONE, "budget slide refused");
     traffic_on = 1;
     while ((slide[0].phase != SLIDE_NONE) && (cycle - accept_at < 200000)) begin
       @(negedge clk);
     end
-    check(slide[0].phase == SLIDE_NONE, "budget slide never completed");
+    `CHECK(slide[0].phase == SLIDE_NONE, "budget slide never completed");
     $display("budget: walk done after %0d cycles, %0d folds, complete after %0d cycles (limit 140000)",
              budget_walk_cycles, stat_folds - folds_before, budget_cycles);
-    check(budget_cycles <= 140000, "budget slide over 140000 cycles");
+    `CHECK(budget_cycles <= 140000, "budget slide over 140000 cycles");
     drain(20000);
   endtask
 
@@ -1965,9 +1961,9 @@ module tb_qlb_ladder_slide;
     longint qty;
     int     count;
     level_at(book, side, price, cycle, qty, count);
-    check((count == want_count) && (qty == want_qty),
-          $sformatf("%s: level holds %0d orders and %0d, want %0d and %0d", what, count, qty,
-                    want_count, want_qty));
+    `CHECK((count == want_count) && (qty == want_qty),
+           $sformatf("%s: level holds %0d orders and %0d, want %0d and %0d", what, count, qty,
+                     want_count, want_qty));
   endtask
 
   // Ask slide up past one order at each of the lowest entering levels. With
@@ -1991,9 +1987,9 @@ module tb_qlb_ladder_slide;
            && (cycle - start < 200000)) begin
       @(negedge clk);
     end
-    check((slide[0].phase == SLIDE_AFTER) && (credits_out == FOLD_CREDITS),
-          "folds below the top entering level did not take every credit");
-    check(!snapped[0][SIDE_ASK][tick_of(top_price())], "top entering level folded too early");
+    `CHECK((slide[0].phase == SLIDE_AFTER) && (credits_out == FOLD_CREDITS),
+           "folds below the top entering level did not take every credit");
+    `CHECK(!snapped[0][SIDE_ASK][tick_of(top_price())], "top entering level folded too early");
   endtask
 
   task automatic empty_fold_case();
@@ -2001,7 +1997,7 @@ module tb_qlb_ladder_slide;
     delete_at(0, SIDE_ASK, top_price());
     check_level(0, SIDE_ASK, top_price(), 0, 0, "empty_fold");
     drain(20000);
-    check(snapped[0][SIDE_ASK][tick_of(top_price())], "empty_fold: top entering level not folded");
+    `CHECK(snapped[0][SIDE_ASK][tick_of(top_price())], "empty_fold: top entering level not folded");
     traffic = directed_traffic();
   endtask
 
@@ -2018,9 +2014,9 @@ module tb_qlb_ladder_slide;
     end
     check_level(0, SIDE_ASK, price, TABLE_ORDERS, longint'(TABLE_ORDERS) * QTY_MAX, "full_level");
     request_slide(0, LEAF_BITS);
-    check(slide[0].phase != SLIDE_NONE, "full_level: slide refused");
+    `CHECK(slide[0].phase != SLIDE_NONE, "full_level: slide refused");
     drain(200000);
-    check(snapped[0][SIDE_ASK][tick_of(price)], "full_level: level not folded");
+    `CHECK(snapped[0][SIDE_ASK][tick_of(price)], "full_level: level not folded");
     traffic = directed_traffic();
   endtask
 
@@ -2037,12 +2033,13 @@ module tb_qlb_ladder_slide;
       direct(DIRECT_ADD, 0, SIDE_ASK, top_price(), QTY_MAX);
     end
     wait_directs();
-    check(adds - 20 >= (1 << 16), $sformatf("full_quiet: quiet sum of %0d orders", adds - 20));
+    `CHECK(adds - 20 >= (1 << 16), $sformatf("full_quiet: quiet sum of %0d orders", adds - 20));
     check_level(0, SIDE_ASK, top_price(), adds, longint'(adds) * QTY_MAX, "full_quiet");
     drain(20000);
-    check(snapped[0][SIDE_ASK][tick_of(top_price())], "full_quiet: top entering level not folded");
+    `CHECK(snapped[0][SIDE_ASK][tick_of(top_price())], "full_quiet: top entering level not folded");
     traffic = directed_traffic();
   endtask
 
+  `undef CHECK
 
 endmodule
