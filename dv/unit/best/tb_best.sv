@@ -831,43 +831,83 @@ module tb_best;
     end
   endtask
 
+  // One process builds the directed slots and drives every slot, so that this
+  // code is compiled once. Verilator inlines each call of a task with timing,
+  // and build_slot with it, and the directed cases made about 500,000 lines of
+  // C++ that took most of the build.
+  bit          drive_build;  // the slot is built from the directed fields first
+  int          drive_book;
+  bcmd_apply_t drive_command;
+  bit          drive_clear;
+  op_req_t     drive_reqs[$];
+  window_t     drive_flags;
+  fold_req_t   drive_folds[$];
+  bit          drive_summary;
+  slot_s       drive_item;
+  int          drive_gap;
+  event        drive_go;
+  event        drive_done;
+
   task automatic drive_slot(slot_s slot, int gap);
-    int need;
-    int waited;
-    need   = slot.meta.bcmd.valid ? 2 : 1;
-    waited = 0;
-    while (credits < need) begin
-      @(posedge clk);
-      idle_inputs();
-      waited++;
-      if (waited > 4 * LVL_FIFO_DEPTH + 1000) begin
-        $display("FAIL cycle %0d: level credits never came back", cycle);
-        $display("%0d passed, %0d failed", passed, failed + 1);
-        $fatal(1, "tb_best failed");
-      end
-    end
-    credits -= need;
-    @(posedge clk);
-    meta      <= slot.meta;
-    upd       <= (slot.num_ops > 0) ? slot.upd[0] : '0;
-    occ       <= (slot.num_ops > 0) ? slot.occ[0] : '0;
-    slide_occ <= slot.slide_occ[0];
-    issue_cycles.push_back(cycle + 1);
-    if (log_issues) issue_log.push_back(cycle + 1);
-    drive_window(slot.window);
-    if (slot.meta.bcmd.valid && slot.meta.bcmd.ok && (slot.meta.bcmd.kind == BCMD_SLIDE)) begin
-      slides_driven[slot.meta.bcmd.book]++;
-    end
-    @(posedge clk);
-    meta      <= '0;
-    upd       <= (slot.num_ops > 1) ? slot.upd[1] : '0;
-    occ       <= (slot.num_ops > 1) ? slot.occ[1] : '0;
-    slide_occ <= slot.slide_occ[1];
-    repeat (gap) begin
-      @(posedge clk);
-      idle_inputs();
-    end
+    drive_build = 1'b0;
+    drive_item  = slot;
+    drive_gap   = gap;
+    ->drive_go;
+    @(drive_done);
   endtask
+
+  initial begin
+    forever begin
+      int need;
+      int waited;
+      @(drive_go);
+      if (drive_build) begin
+        drive_item.meta      = event_meta(drive_book);
+        drive_item.meta.bcmd = drive_command;
+        drive_item.window    = drive_flags;
+        if (drive_clear) begin
+          drive_item.meta.clear     = 1'b1;
+          drive_item.meta.stale_clr = book_vec_t'(1) << drive_book;
+        end
+        build_slot(drive_item, drive_reqs, drive_folds, drive_summary);
+      end
+      need   = drive_item.meta.bcmd.valid ? 2 : 1;
+      waited = 0;
+      while (credits < need) begin
+        @(posedge clk);
+        idle_inputs();
+        waited++;
+        if (waited > 4 * LVL_FIFO_DEPTH + 1000) begin
+          $display("FAIL cycle %0d: level credits never came back", cycle);
+          $display("%0d passed, %0d failed", passed, failed + 1);
+          $fatal(1, "tb_best failed");
+        end
+      end
+      credits -= need;
+      @(posedge clk);
+      meta      <= drive_item.meta;
+      upd       <= (drive_item.num_ops > 0) ? drive_item.upd[0] : '0;
+      occ       <= (drive_item.num_ops > 0) ? drive_item.occ[0] : '0;
+      slide_occ <= drive_item.slide_occ[0];
+      issue_cycles.push_back(cycle + 1);
+      if (log_issues) issue_log.push_back(cycle + 1);
+      drive_window(drive_item.window);
+      if (drive_item.meta.bcmd.valid && drive_item.meta.bcmd.ok
+          && (drive_item.meta.bcmd.kind == BCMD_SLIDE)) begin
+        slides_driven[drive_item.meta.bcmd.book]++;
+      end
+      @(posedge clk);
+      meta      <= '0;
+      upd       <= (drive_item.num_ops > 1) ? drive_item.upd[1] : '0;
+      occ       <= (drive_item.num_ops > 1) ? drive_item.occ[1] : '0;
+      slide_occ <= drive_item.slide_occ[1];
+      repeat (drive_gap) begin
+        @(posedge clk);
+        idle_inputs();
+      end
+      ->drive_done;
+    end
+  end
 
   task automatic run_slot(slot_s slot);
     drive_slot(slot, (($urandom % 100) < 70) ? 0 : int'($urandom % 4));
@@ -875,16 +915,17 @@ module tb_best;
 
   task automatic directed_slot_full(int book, bcmd_apply_t command, bit clear, op_req_t reqs[$],
                                     window_t flags, fold_req_t folds[$], bit send_summary);
-    slot_s slot;
-    slot.meta      = event_meta(book);
-    slot.meta.bcmd = command;
-    slot.window    = flags;
-    if (clear) begin
-      slot.meta.clear     = 1'b1;
-      slot.meta.stale_clr = book_vec_t'(1) << book;
-    end
-    build_slot(slot, reqs, folds, send_summary);
-    drive_slot(slot, 0);
+    drive_build   = 1'b1;
+    drive_book    = book;
+    drive_command = command;
+    drive_clear   = clear;
+    drive_reqs    = reqs;
+    drive_flags   = flags;
+    drive_folds   = folds;
+    drive_summary = send_summary;
+    drive_gap     = 0;
+    ->drive_go;
+    @(drive_done);
   endtask
 
   task automatic directed_slot(int book, bcmd_apply_t command, bit clear, op_req_t reqs[$]);
