@@ -196,7 +196,7 @@ reference model.
 | rebuild add queue against its own cycle model | | 145,304 checks at full size, 140,586 at the small size and 129,291 at the reduced size, 0 failed | make unit-ot_addq |
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (728 of 738), branches 96.3% (1,117 of 1,160), over 82 cases | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 955 s in the CI run below | make mutants |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 487 s in the CI run below | make mutants |
 | formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script, all of the release RTL. This tree's scheduler before its last change (a rescanned block joins its waiting slot) gives 235.2 ps with 552,870 cells and 64 macros, on the same block-wide strike update path (505,443 cells on the release RTL), and this tree's best tracker 762.2 ps with 71,675 cells | make synth, make synth SYN_TOP=qlb_sched, make synth SYN_TOP=qlb_best |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
@@ -209,7 +209,7 @@ reference model.
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). qlb_best closes with 36,488 of 36,488 nets routed, 0 violations, setup 655.1 and 1,197.0 ps, hold 69.0 and 15.7 ps, hold from its inputs 172.7 and 74.0 ps (36,157 cells, 2 macros, 8,937 hold buffers, utilization 47.1%, 2 h 7 min, 10.7 GB). qlb_mid_log closes with 11,853 of 11,853 nets routed, 0 violations, setup 636.8 and 1,265.9 ps, hold 67.7 and 35.5 ps, hold from its inputs 67.7 and 35.5 ps (11,756 cells, 680 hold buffers, utilization 41.3%, 1 h 23 min, 4.2 GB). qlb_sched closes with 48,795 of 48,795 nets routed, 0 violations, setup 31.1 and 740.5 ps, hold 60.6 and 29.2 ps, hold from its inputs 207.1 and 84.6 ps (48,466 cells, 4 macros, 7,559 hold buffers, utilization 44.4%, 2 h 37 min, 15.3 GB). Its worst setup paths at WC run from input ports through the hold buffers of the port hold repair. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | Passed in 71 min 36 s on a clean clone of this tree before its last changes, which touch only a comment of the mutant runner and the notes, beside the scheduler's detailed route and other testbench runs at a load average of 9 to 38, so it does not show whether the aim is met. It gave 81 and 100 top-level cases passed in the coverage runs with latency_many_books and latency_leading_skipped failing as listed, every unit test passed, 48 proof tasks passed, and 60 of 61 test bugs killed and 1 waived. The full-size ladder slide test, which had run past an hour of processor time in the mutant run's baseline, now takes 171 s alone, and make unit-ladder 5 min 11 s | .ci/run |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | Passed in 32 min 58 s with nothing else running, 3 min over the aim, on a clean clone of this tree before this row. It gave 81 and 100 top-level cases passed in the coverage runs with latency_many_books and latency_leading_skipped failing as listed, every unit test passed, 48 proof tasks passed, and 60 of 61 test bugs killed and 1 waived (487 s) | .ci/run |
 
 ## Formal proofs
 
