@@ -4,7 +4,7 @@ import random
 from gen_cases import SETTLE, Case, bind, chain, read_book_registers, unsub_filler
 from gen_slide_cases import SlideCase, slide_registers
 from host import encode
-from qlb_model import ASK, BID, BLOCK_STRIKES, BOOK_FULL, NUM_TICKS, REC_LEVEL
+from qlb_model import ASK, BID, BLOCK_STRIKES, BOOK_FULL, NUM_STRIKES, NUM_TICKS, REC_LEVEL
 
 FOLD_QUIET = 3000  # cycles without an event of the book after the slide's slot
 MAX_QTY = (1 << 32) - 1
@@ -228,6 +228,120 @@ def case_latency_many_books():
                               lambda others: 40 + 32 * (others + 1))
 
 
+def sigma_chain(rng, strikes, mid, vol_range, spread):
+    """Strikes with sigma*sqrt(T) from vol_range and K within spread sigma of mid (half ticks)."""
+    sources = {}
+    for k in strikes:
+        vol = rng.uniform(*vol_range)
+        sources[k] = flat_source(mid * math.exp(rng.uniform(-spread, spread) * vol), vol)
+    return sources
+
+
+def block_push(case, command, feed, book, block, *mask):
+    """A push of one named block command, to be given its sequence."""
+    return lambda seq: command(feed, book, block, *mask, case.next_tag(), seq=seq)
+
+
+def feed_rounds(case, pushes):
+    """Named sched commands of every feed at once, eight a feed and a filler event each per round.
+    pushes maps a feed to a list of functions that push one command at a sequence."""
+    queues = {feed: list(items) for feed, items in pushes.items()}
+    while any(queues.values()):
+        batch = {feed: (case.next_seq[feed], items[:8]) for feed, items in queues.items() if items}
+        for feed, (seq, items) in batch.items():
+            for push in items:
+                assert push(seq) == 0, f'{case.name}: sched command on feed {feed} refused'
+        for feed, (_, items) in batch.items():
+            for _ in items:
+                unsub_filler(case, feed)()
+        case.quiet()
+        queues = {feed: items[8:] for feed, items in queues.items()}
+
+
+def chains_by_feed(case, entries):
+    """Stages bank 0 of every strike of (feed, book, sources) entries, then adds the chains by
+    block on all feeds at once. No bank swap follows in the case, so bank 1 is left unstaged,
+    which halves the host writes of the set-up."""
+    pushes = {}
+    for feed, book, sources in entries:
+        blocks = {}
+        for strike, source in sorted(sources.items()):
+            case.host.stage(strike, 0, source)
+            blocks[strike // BLOCK_STRIKES] = blocks.get(strike // BLOCK_STRIKES, 0) | 1 << (strike % BLOCK_STRIKES)
+        pushes.setdefault(feed, []).extend(block_push(case, case.host.add_block, feed, book, block, mask)
+                                           for block, mask in sorted(blocks.items()))
+    feed_rounds(case, pushes)
+    for _, book, sources in entries:
+        assert case.model.books[book].chain == set(sources), f'{case.name}: book {book} chain'
+
+
+# Chain length of the long books, the numbers k of them refreshed and book 15's gaps after the
+# last of their events. The full sweep (every k from 5 to 15, gaps 0, 2, 9, 25 and 58, both
+# lengths) adds 3.6 minutes of simulation to the 2.3 of the set-up, so the grid is thinned. On the
+# RTL of its time, the first delta of a 128-strike run took the cycles of the 256-strike run.
+EVERY_BOOK_RUNS = ((256, (5, 9, 15), (0, 9, 58)), (128, (5, 9, 15), (0, 58)))
+
+
+def case_latency_every_book():
+    """Books 0 to 14 (feeds 0 to 3 in turn) with 256 strikes each and book 15 on feed 3 with
+    strikes 4,064 to 4,095, all with window base 2,048 and best bid and ask m - 1 and m + 1.
+    Each run moves the bid of books 0 to k - 1 by 8 ticks in consecutive slots, one event every
+    2 cycles, and book 15's bid a gap of 0 to 58 cycles after the last of them. Then the long
+    chains are cut to their first 128 strikes and runs are repeated."""
+    case = Case('latency_every_book')
+    own_ranges(case)
+    rng = random.Random(4095)
+    m, base, instr_base = 4096, 2048, 0xD00
+    longs, short_book = 15, 15
+    feed_of = {book: book % 4 for book in range(longs)}
+    feed_of[short_book] = 3
+    instr = {book: instr_base + book for book in feed_of}
+    bind(case, [(feed_of[book], book, instr[book], base) for book in sorted(feed_of)])
+    for book in sorted(feed_of):  # the slots of the named binds, before any chain command
+        unsub_filler(case, feed_of[book])()
+    case.quiet()
+    assert all(case.model.books[book].bound for book in feed_of)
+    chains = {book: list(range(256 * book, 256 * (book + 1))) for book in range(longs)}
+    chains[short_book] = list(range(NUM_STRIKES - 32, NUM_STRIKES))
+    chains_by_feed(case, [(feed_of[book], book, sigma_chain(rng, chains[book], 2 * m, (0.02, 0.06), 2.0))
+                          for book in sorted(chains)])
+    for book in sorted(feed_of):
+        case.add(instr[book], BID, 1, m - 1, 5, feed=feed_of[book])
+        case.add(instr[book], ASK, 2, m + 1, 5, feed=feed_of[book])
+    case.quiet()
+    assert all(case.model.books[book].mid == 2 * m for book in feed_of)
+
+    bids = {book: m - 1 for book in feed_of}
+
+    def move(book, **kw):
+        """Moves the book's bid from m - 1 to m - 9 or back, which refreshes its whole chain."""
+        bids[book] = m - 9 if bids[book] == m - 1 else m - 1
+        case.modify(instr[book], 1, bids[book], 5, feed=feed_of[book], **kw)
+        record = case.pending[book]
+        assert record['exact'] and sorted(record['emitted']) == chains[book], f'{case.name}: book {book} refresh'
+
+    for length, counts, gaps in EVERY_BOOK_RUNS:
+        if len(chains[0]) > length:
+            case.note(f'long chains cut to their first {length} strikes')
+            pushes = {}
+            for book in range(longs):
+                blocks = range((256 * book + length) // BLOCK_STRIKES, 256 * (book + 1) // BLOCK_STRIKES)
+                pushes.setdefault(feed_of[book], []).extend(
+                    block_push(case, case.host.remove_block, feed_of[book], book, block) for block in blocks)
+                chains[book] = chains[book][:length]
+            feed_rounds(case, pushes)
+            assert all(case.model.books[book].chain == set(chains[book]) for book in range(longs))
+        for others in counts:
+            for gap in gaps:
+                case.note(f'book {short_book} moves {gap} cycles after {others} books refresh {length} strikes')
+                for book in range(others):
+                    move(book, gap=1)
+                # The short chain's last delta is bounded as in latency_many_books
+                move(short_book, gap=gap, latency=(40, 40 + 32 * (others + 1)))
+                case.quiet()
+    return case
+
+
 # FOLD OF A FULL LEVEL
 
 def full_level(case, instr, count, qty):
@@ -287,4 +401,4 @@ def case_fold_full_level():
 
 
 PORT_CASES = [case_refresh_fold_mid, case_latency_rail_blocks, case_latency_shared_lanes, case_latency_three_books,
-              case_latency_many_books, case_fold_full_level]
+              case_latency_many_books, case_fold_full_level, case_latency_every_book]
