@@ -784,14 +784,17 @@ module qlb_best
   else $error("qlb_best: token book out of step with stage 4");
 
   // Each free cycle serves one owed book, and a book is skipped only while a
-  // token of its own, or a command of it, is at most two cycles away
+  // token of its own, or a command of it, is at most two cycles away. The age
+  // is that of the oldest update still owed. A token or clear of the book
+  // carries every update before it, so a fold in the same cycle starts a new
+  // debt at age 0, even though the owed flag stays up.
   localparam int OWED_LIMIT = 4 * NUM_BOOKS + 8;
 
   logic [7:0] owed_age_r[NUM_BOOKS];
 
   always_ff @(posedge i_clk) begin
     for (int book = 0; book < NUM_BOOKS; book++) begin
-      if (!i_rst_n || !owed_r[book]) begin
+      if (!i_rst_n || !owed_r[book] || covered[book]) begin
         owed_age_r[book] <= '0;
       end else if (owed_age_r[book] != '1) begin
         owed_age_r[book] <= owed_age_r[book] + 1'b1;

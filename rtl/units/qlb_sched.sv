@@ -89,8 +89,6 @@ module qlb_sched
   // SCAN AND DISPATCH
   logic                          blk_push;
   blk_entry_t                    blk_entry;
-  logic                          blk_pop;
-  logic                          blk_merge;
   book_vec_t                     slot_books;
   book_vec_t                     slot_pairs;
   logic                          rearm_valid;
@@ -398,8 +396,6 @@ module qlb_sched
       .i_win_wr_bank  (i_prm_wr.bank),
       .i_win_wr_strike(i_prm_wr.strike),
       .i_win_wr       (i_prm_wr.win),
-      .i_pop          (blk_pop),
-      .i_merge        (blk_merge),
       .i_slot_books   (slot_books),
       .i_slot_pairs   (slot_pairs),
       .o_push         (blk_push),
@@ -412,8 +408,6 @@ module qlb_sched
       .i_rst_n       (i_rst_n),
       .i_push        (blk_push),
       .i_entry       (blk_entry),
-      .o_merge       (blk_merge),
-      .o_pop         (blk_pop),
       .o_slot_books  (slot_books),
       .o_slot_pairs  (slot_pairs),
       .i_block       (block_state),

@@ -8,8 +8,6 @@ module qlb_sched_disp
     // BLOCK SLOTS
     input  logic                        i_push,
     input  blk_entry_t                  i_entry,
-    output logic                        o_merge,         // pushed block joins its waiting slot
-    output logic                        o_pop,
     output book_vec_t                   o_slot_books,    // books that hold a slot
     output book_vec_t                   o_slot_pairs,    // books that hold two slots
     // STATE
@@ -34,10 +32,18 @@ module qlb_sched_disp
     output dispatch_t                   o_dispatch
 );
 
-  localparam int SLOT_W = (BLKQ_DEPTH > 1) ? $clog2(BLKQ_DEPTH) : 1;
+  localparam int INDEX_W = (BOOK_SLOTS > 1) ? $clog2(BOOK_SLOTS) : 1;
+  localparam int HELD_W = $clog2(BOOK_SLOTS + 1);
 
-  typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [BLKQ_DEPTH-1:0] slot_vec_t;
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [HELD_W-1:0] held_t;
+  typedef logic [BOOK_SLOTS-1:0] index_vec_t;
+
+  typedef struct packed {
+    block_t block;
+    bmask_t mask;
+    logic   force_all;
+  } slot_t;
 
   // Lane 0 takes even strikes and lane 1 odd ones
   function automatic bmask_t lane_positions(int lane);
@@ -48,37 +54,60 @@ module qlb_sched_disp
     return mask;
   endfunction
 
-  // BLOCK SLOTS
-  // A scanned block waits in a slot until its strikes are dispatched. The slot
-  // keeps the strikes still to go, and the age order of the slots is a matrix.
-  blk_entry_t [BLKQ_DEPTH-1:0] slot_r;
-  slot_vec_t                   slot_valid_r;
-  slot_vec_t  [BLKQ_DEPTH-1:0] older_r;  // older_r[i][j]: slot i came before slot j
-  slot_t                       cur_r;
-  slot_t                       cur_nxt;
-  slot_t                       free_slot;
-  blk_entry_t                  head;
-  logic                        empty;
-
-  assign head  = slot_r[cur_r];
-  assign empty = !slot_valid_r[cur_r];
-
-  always_comb begin
-    free_slot = '0;
-    for (int k = BLKQ_DEPTH - 1; k >= 0; k--) begin
-      if (!slot_valid_r[k]) begin
-        free_slot = slot_t'(k);
+  // First book of a set from the book after the turn's book, wrapping
+  function automatic book_t first_after(book_vec_t books, book_t turn);
+    book_vec_t after;
+    book_vec_t pool;
+    book_vec_t lower;
+    book_t     first;
+    for (int u = 0; u < NUM_BOOKS; u++) begin
+      after[u] = u > int'(turn);
+    end
+    pool  = ((books & after) != '0) ? (books & after) : books;
+    lower = pool << 1;
+    for (int step = 1; step < NUM_BOOKS; step *= 2) begin
+      lower |= lower << step;
+    end
+    first = '0;
+    for (int u = 0; u < NUM_BOOKS; u++) begin
+      if (pool[u] && !lower[u]) begin
+        first = first | book_t'(u);
       end
     end
-    o_slot_books = '0;
-    o_slot_pairs = '0;
-    for (int k = 0; k < BLKQ_DEPTH; k++) begin
-      if (slot_valid_r[k]) begin
-        if (o_slot_books[slot_r[k].book]) begin
-          o_slot_pairs[slot_r[k].book] = 1'b1;
-        end
-        o_slot_books[slot_r[k].book] = 1'b1;
-      end
+    return first;
+  endfunction
+
+  // BLOCK SLOTS
+  // Each book has BOOK_SLOTS slots kept in age order as a small ring, and a
+  // scanned block waits in one until its strikes are dispatched. The slot
+  // keeps the strikes still to go. The current slot is the oldest slot of
+  // the current book.
+  slot_t      [NUM_BOOKS-1:0][BOOK_SLOTS-1:0] slot_r;
+  held_t      [NUM_BOOKS-1:0]                 count_r;
+  index_t     [NUM_BOOKS-1:0]                 first_r;  // oldest slot of each book
+  book_t                                      cur_r;
+  book_t                                      cur_nxt;
+  slot_t                                      head_slot;
+  blk_entry_t                                 head;
+  logic                                       empty;
+  index_t                                     tail;
+  logic                                       pop;
+  logic                                       merge;  // pushed block joins its waiting slot
+
+  assign head_slot = slot_r[cur_r][first_r[cur_r]];
+  assign head = '{
+          book: cur_r,
+          block: head_slot.block,
+          mask: head_slot.mask,
+          force_all: head_slot.force_all
+      };
+  assign empty = (count_r[cur_r] == '0);
+  assign tail = first_r[i_entry.book] + index_t'(count_r[i_entry.book]);
+
+  always_comb begin
+    for (int u = 0; u < NUM_BOOKS; u++) begin
+      o_slot_books[u] = (count_r[u] != '0);
+      o_slot_pairs[u] = (count_r[u] == HELD_W'(BOOK_SLOTS));
     end
   end
 
@@ -131,7 +160,7 @@ module qlb_sched_disp
     sent = send ? (pick[0] | pick[1]) : '0;
 
     // A block of a book that lost its mid or went stale is handed back to the scan
-    o_pop = !empty && (!ready || ((live & ~sent) == '0));
+    pop = !empty && (!ready || ((live & ~sent) == '0));
     o_rearm_valid = !empty && !ready;
     o_rearm_block = head.block;
     o_rearm_force = head.force_all;
@@ -142,22 +171,29 @@ module qlb_sched_disp
   // that slot and takes no slot of its own. A book that refreshes in quick
   // succession then holds one slot a block, and the new strikes go out in the
   // older scan's turn. A slot that leaves in this cycle is not joined.
-  slot_vec_t match;
-  slot_t     match_slot;
-  bmask_t    merge_base;
+  index_vec_t match;
+  index_t     match_slot;
+  bmask_t     merge_base;
+  logic       merge_head;
 
   always_comb begin
     match      = '0;
     match_slot = '0;
-    for (int k = 0; k < BLKQ_DEPTH; k++) begin
-      match[k] = slot_valid_r[k] && (slot_r[k].block == i_entry.block)
-          && (slot_r[k].book == i_entry.book) && !(o_pop && (slot_t'(k) == cur_r));
+    for (int k = 0; k < BOOK_SLOTS; k++) begin
+      logic   taken;
+      logic   leaves;
+      index_t age;
+      age = index_t'(k) - first_r[i_entry.book];
+      taken = (HELD_W'(age) < count_r[i_entry.book]);
+      leaves = pop && (i_entry.book == cur_r) && (index_t'(k) == first_r[cur_r]);
+      match[k] = taken && !leaves && (slot_r[i_entry.book][k].block == i_entry.block);
       if (match[k]) begin
-        match_slot = slot_t'(k);
+        match_slot = index_t'(k);
       end
     end
-    o_merge    = i_push && (match != '0);
-    merge_base = ((match_slot == cur_r) && send) ? (head.mask & ~sent) : slot_r[match_slot].mask;
+    merge = i_push && (match != '0);
+    merge_head = (i_entry.book == cur_r) && (match_slot == first_r[cur_r]);
+    merge_base = (merge_head && send) ? (head.mask & ~sent) : slot_r[i_entry.book][match_slot].mask;
   end
 
   // DISPATCH RECORD
@@ -181,92 +217,84 @@ module qlb_sched_disp
     end
   end
 
-  // NEXT SLOT
-  // Books take the lanes in turn, one dispatch cycle each. The next slot is
-  // the oldest slot of the first book after the turn's book, wrapping, and
-  // the current book comes last. The turn's book is the current book, except
-  // in the cycle after a jump.
+  // NEXT BOOK
+  // Books take the lanes in turn, one dispatch cycle each. The next book is
+  // the first book with a slot after the turn's book, wrapping, and the
+  // current book comes last. The turn's book is the current book, except in
+  // the cycle after a jump.
   //
   // JUMP
   // A book is new from the start of a refresh to its first dispatch, and a
-  // slot of a new book goes next, ahead of the turns, so that a new refresh's
-  // first pair waits for no other book's. The cycle after a jump takes the
-  // turns up again from the book before the jump, with the jumping book last,
-  // and cannot jump, so the other books lose at most every other cycle to
-  // jumps.
+  // new book goes next, ahead of the turns, so that a new refresh's first
+  // pair waits for no other book's. The cycle after a jump takes the turns up
+  // again from the book before the jump, with the jumping book last, and
+  // cannot jump, so the other books lose at most every other cycle to jumps.
   //
-  // Ranks from the turn's book and the choice among the slots that stay are
-  // found from registered state, and the late pop and push only pick between
-  // the results.
+  // The choice among the slots that stay is made from registered state, and
+  // the late pop and push only pick between it and the pushed block's book.
   localparam int RANK_W = BOOK_W + 2;
 
   typedef logic [RANK_W-1:0] rank_t;
 
-  book_vec_t                  new_r;
-  logic                       jump_r;
-  logic                       jump;
-  book_t                      prev_book_r;  // current book of the cycle before
-  book_t                      turn_book;
-  rank_t     [BLKQ_DEPTH-1:0] rank;
-  rank_t                      push_rank;
-  slot_vec_t                  stay_set;
-  slot_vec_t                  stay_first;
-  rank_t                      stay_rank;
-  logic                       stay_any;
-  slot_t                      stay_slot;
-  logic                       take_push;
-  logic                       other_any;
-  rank_t                      other_rank;
-  slot_t                      other_slot;
+  book_vec_t new_r;
+  logic      jump_r;
+  logic      jump;
+  book_t     prev_book_r;  // current book of the cycle before
+  book_t     turn_book;
+  book_vec_t current;
+  book_vec_t fresh;
+  book_vec_t stay;
+  book_vec_t stay_fresh;
+  book_vec_t stay_other;
+  logic      stay_any;
+  book_t     stay_book;
+  rank_t     stay_rank;
+  rank_t     push_rank;
+  logic      take_push;
+  logic      other_any;
+  rank_t     other_rank;
+  book_t     other_book;
 
-  // Slots of other new books rank first unless the last cycle jumped, the
-  // current book ranks after every other book, and the turn's book after the
-  // rest
-  function automatic rank_t rank_of(logic fresh, book_t book, book_t turn, book_t current);
-    return {!(fresh && (book != current)), book == current, book - turn - 1'b1};
+  // New books other than the current one rank first unless the last cycle
+  // jumped, the current book ranks after every other book, and the turn's
+  // book after the rest
+  function automatic rank_t rank_of(logic is_new, book_t book, book_t turn, book_t now);
+    return {!(is_new && (book != now)), book == now, book - turn - 1'b1};
   endfunction
 
-  assign turn_book = jump_r ? prev_book_r : head.book;
+  assign turn_book = jump_r ? prev_book_r : cur_r;
 
   always_comb begin
-    for (int k = 0; k < BLKQ_DEPTH; k++) begin
-      rank[k]     = rank_of(new_r[slot_r[k].book] && !jump_r, slot_r[k].book, turn_book, head.book);
-      stay_set[k] = slot_valid_r[k] && (slot_t'(k) != cur_r);
+    current = book_vec_t'(1) << cur_r;
+    fresh   = jump_r ? '0 : (new_r & ~current);
+    for (int u = 0; u < NUM_BOOKS; u++) begin
+      stay[u] = current[u] ? (count_r[u] > HELD_W'(1)) : (count_r[u] != '0);
     end
-    push_rank = rank_of(new_r[i_entry.book] && !jump_r, i_entry.book, turn_book, head.book);
-
-    for (int k = 0; k < BLKQ_DEPTH; k++) begin
-      stay_first[k] = stay_set[k];
-      for (int j = 0; j < BLKQ_DEPTH; j++) begin
-        if ((j != k) && stay_set[j]
-            && ((rank[j] < rank[k]) || ((rank[j] == rank[k]) && older_r[j][k]))) begin
-          stay_first[k] = 1'b0;
-        end
-      end
+    stay_fresh = stay & fresh;
+    stay_other = stay & ~current;
+    stay_any   = (stay != '0);
+    if (stay_fresh != '0) begin
+      stay_book = first_after(stay_fresh, turn_book);
+    end else if (stay_other != '0) begin
+      stay_book = first_after(stay_other, turn_book);
+    end else begin
+      stay_book = cur_r;
     end
-    stay_any  = (stay_set != '0);
-    stay_slot = '0;
-    stay_rank = '1;
-    for (int k = 0; k < BLKQ_DEPTH; k++) begin
-      if (stay_first[k]) begin
-        stay_slot = slot_t'(k);
-        stay_rank = rank[k];
-      end
-    end
+    stay_rank = rank_of(new_r[stay_book] && !jump_r, stay_book, turn_book, cur_r);
+    push_rank = rank_of(new_r[i_entry.book] && !jump_r, i_entry.book, turn_book, cur_r);
 
     // A pushed block is the youngest, so it wins only on a smaller rank
-    take_push = i_push && !o_merge && (!stay_any || (push_rank < stay_rank));
-    other_any = stay_any || (i_push && !o_merge);
-    other_slot = take_push ? free_slot : stay_slot;
+    take_push = i_push && !merge && (!stay_any || (push_rank < stay_rank));
+    other_any = stay_any || (i_push && !merge);
+    other_book = take_push ? i_entry.book : stay_book;
     other_rank = take_push ? push_rank : stay_rank;
 
-    // The current slot stays while the best other slot is of its own book and
-    // not new
+    // The current book stays while the best other slot is its own and not new
     jump = !empty && other_any && !other_rank[RANK_W-1];
-    if (!empty && !o_pop && (!other_any || (other_rank[RANK_W-1] && other_rank[RANK_W-2]))) begin
+    if (!empty && !pop && (!other_any || (other_rank[RANK_W-1] && other_rank[RANK_W-2]))) begin
       cur_nxt = cur_r;
     end else if (other_any) begin
-      cur_nxt = other_slot;
+      cur_nxt = other_book;
     end else begin
       cur_nxt = cur_r;
     end
@@ -274,57 +302,64 @@ module qlb_sched_disp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_valid_r <= '0;
-      new_r        <= '0;
-      cur_r        <= '0;
-      jump_r       <= 1'b0;
-      prev_book_r  <= '0;
-      credit_r     <= CREDIT_W'(DLT_FIFO_DEPTH);
-      o_dispatch   <= '0;
+      count_r     <= '0;
+      first_r     <= '0;
+      new_r       <= '0;
+      cur_r       <= '0;
+      jump_r      <= 1'b0;
+      prev_book_r <= '0;
+      credit_r    <= CREDIT_W'(DLT_FIFO_DEPTH);
+      o_dispatch  <= '0;
     end else begin
-      if (o_pop) begin
-        slot_valid_r[cur_r] <= 1'b0;
+      for (int u = 0; u < NUM_BOOKS; u++) begin
+        logic leaves;
+        logic joins;
+        leaves = pop && (cur_r == book_t'(u));
+        joins  = i_push && !merge && (i_entry.book == book_t'(u));
+        count_r[u] <= count_r[u] + HELD_W'(joins) - HELD_W'(leaves);
+        if (leaves) begin
+          first_r[u] <= first_r[u] + 1'b1;
+        end
       end
-      if (i_push && !o_merge) begin
-        slot_valid_r[free_slot] <= 1'b1;
-      end
-      new_r       <= new_r & ~(book_vec_t'(send) << head.book) | i_restart;
+      new_r       <= new_r & ~(book_vec_t'(send) << cur_r) | i_restart;
       cur_r       <= cur_nxt;
       jump_r      <= jump;
-      prev_book_r <= head.book;
+      prev_book_r <= cur_r;
       credit_r    <= credit_r - CREDIT_W'(send) + CREDIT_W'(i_dlt_credit);
       o_dispatch  <= o_dispatch_nxt;
     end
   end
 
-  // Slot contents and ages hold data only, so they need no reset
+  // Slot contents hold data only, so they need no reset
   always_ff @(posedge i_clk) begin
     if (send) begin
-      slot_r[cur_r].mask <= head.mask & ~sent;
+      slot_r[cur_r][first_r[cur_r]].mask <= head.mask & ~sent;
     end
-    if (o_merge) begin
-      slot_r[match_slot].mask      <= merge_base | i_entry.mask;
-      slot_r[match_slot].force_all <= slot_r[match_slot].force_all | i_entry.force_all;
+    if (merge) begin
+      slot_r[i_entry.book][match_slot].mask <= merge_base | i_entry.mask;
+      slot_r[i_entry.book][match_slot].force_all <=
+          slot_r[i_entry.book][match_slot].force_all | i_entry.force_all;
     end
-    if (i_push && !o_merge) begin
-      slot_r[free_slot] <= i_entry;
-      for (int k = 0; k < BLKQ_DEPTH; k++) begin
-        older_r[k][free_slot] <= 1'b1;
-        older_r[free_slot][k] <= 1'b0;
-      end
+    if (i_push && !merge) begin
+      slot_r[i_entry.book][tail] <= '{
+          block: i_entry.block,
+          mask: i_entry.mask,
+          force_all: i_entry.force_all
+      };
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The room rule of the scan leaves a free slot for every push
   a_slot_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push && !o_merge |-> !slot_valid_r[free_slot])
-  else $error("qlb_sched_disp: block pushed with every slot taken");
+      i_push && !merge |-> (count_r[i_entry.book] < HELD_W'(BOOK_SLOTS)))
+  else $error("qlb_sched_disp: block pushed with every slot of book %0d taken", i_entry.book);
 
-  // The current slot is taken whenever any slot is
+  // The current book holds a slot whenever any book does
   a_slot_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_valid_r != '0) |-> !empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_slot_books != '0) |-> !empty)
   else $error("qlb_sched_disp: current slot empty while a block waits");
 
   // Two books with slots take turns, so the current book changes whenever
@@ -337,17 +372,15 @@ module qlb_sched_disp
   )) || empty)
   else $error("qlb_sched_disp: a book kept the lanes while another book waited");
 
-  // The pick reserves at most two slots a book
   for (genvar u = 0; u < NUM_BOOKS; u++) begin : g_book_check
-    slot_vec_t of_book;
-
-    for (genvar k = 0; k < BLKQ_DEPTH; k++) begin : g_slot
-      assign of_book[k] = slot_valid_r[k] && (slot_r[k].book == book_t'(u));
-    end
-
     a_book_slots :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(of_book) <= BOOK_SLOTS)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[u] <= HELD_W'(BOOK_SLOTS))
     else $error("qlb_sched_disp: book %0d holds more than %0d slots", u, BOOK_SLOTS);
+  end
+
+  // The slot rings wrap by index arithmetic
+  if ((BOOK_SLOTS & (BOOK_SLOTS - 1)) != 0) begin : g_slots_check
+    $error("qlb_sched_disp: BOOK_SLOTS must be a power of two");
   end
 
   a_credit_range :

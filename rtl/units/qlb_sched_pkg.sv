@@ -5,11 +5,7 @@ package qlb_sched_pkg;
   // SIZES
   localparam int UNION_W = 16;  // upper bits of ln S kept in block window unions
   localparam int BOUND_W = 12;  // upper bits of ln S kept in block rail bounds
-  // Dispatcher slots for scanned blocks. A book holds at most BOOK_SLOTS, and
-  // the last free slot is kept for a book that holds none, so a new refresh
-  // finds a slot while at most four other books hold theirs.
-  localparam int BOOK_SLOTS = 2;
-  localparam int BLKQ_DEPTH = (BOOK_SLOTS * NUM_BOOKS < 8) ? BOOK_SLOTS * NUM_BOOKS : 8;
+  localparam int BOOK_SLOTS = 2;  // dispatcher slots of each book
   localparam int PRM_GUARD = 4;  // dispatch cycles a parameter write waits behind
   localparam int CREDIT_W = $clog2(DLT_FIFO_DEPTH + 1);
   localparam int LANE_DEPTH = 12;  // younger dispatches a lane can hold when a result returns

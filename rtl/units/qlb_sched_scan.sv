@@ -41,15 +41,12 @@ module qlb_sched_scan
     input  strike_t                      i_win_wr_strike,
     input  strike_win_t                  i_win_wr,
     // BLOCK SLOTS
-    input  logic                         i_pop,
-    input  logic                         i_merge,          // pushed block took no slot
     input  book_vec_t                    i_slot_books,     // books that hold a slot
     input  book_vec_t                    i_slot_pairs,     // books that hold two slots
     output logic                         o_push,
     output blk_entry_t                   o_entry
 );
 
-  localparam int RES_W = $clog2(BLKQ_DEPTH + 1);
   localparam int PART = BLOCK_STRIKES / 4;  // partial bounds kept after the read stage
 
   function automatic bound_t min4(bound_t a, bound_t b, bound_t c, bound_t d);
@@ -81,11 +78,8 @@ module qlb_sched_scan
   book_t                      pick_book;
   block_t                     pick_block;
   logic                       pick_force;
-  logic      [     RES_W-1:0] res_r;
-  book_vec_t                  held_books;
   book_vec_t                  held_pairs;
   book_vec_t                  room;
-  logic                       drop;
   block_t                     win_block;
 
   // CANDIDATES
@@ -196,11 +190,9 @@ module qlb_sched_scan
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      res_r      <= '0;
       rd_valid_r <= 1'b0;
     end else begin
       rd_valid_r <= issue;
-      res_r      <= res_r + RES_W'(issue) - RES_W'(drop) - RES_W'(i_merge) - RES_W'(i_pop);
     end
   end
 
@@ -216,20 +208,14 @@ module qlb_sched_scan
   end
 
   // SLOT ROOM
-  // A book takes at most two slots, and the last free slot is kept for a book
-  // that holds none, so that a new refresh finds one beside the blocks of
-  // other books. The block in the read stage counts as its book's slot.
+  // A book takes at most its two slots, and the block in the read stage
+  // counts as one of them
   always_comb begin
-    held_books = i_slot_books;
     held_pairs = i_slot_pairs;
     if (rd_valid_r) begin
-      held_books[rd_book_r] = 1'b1;
       held_pairs[rd_book_r] = i_slot_books[rd_book_r];
     end
-    for (int u = 0; u < NUM_BOOKS; u++) begin
-      room[u] = !held_pairs[u] && ((res_r < RES_W'(BLKQ_DEPTH - 1))
-          || ((res_r < RES_W'(BLKQ_DEPTH)) && !held_books[u]));
-    end
+    room = ~held_pairs;
   end
 
   assign win_block = i_win_wr_strike[STRIKE_W-1:BSTRIKE_W];
@@ -366,17 +352,10 @@ module qlb_sched_scan
   assign bound_hi    = bd_out_hi_r;
 
   assign o_push = rd_valid_r && (dirty != '0);
-  assign drop = rd_valid_r && (dirty == '0);
   assign o_entry = '{book: rd_book_r, block: rd_block_r, mask: dirty, force_all: rd_force_r};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_res_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_r <= RES_W'(BLKQ_DEPTH));
-
-  a_pop_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (res_r != '0));
-
   a_no_read_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_go && i_win_wr_valid));
 

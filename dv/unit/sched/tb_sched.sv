@@ -1053,6 +1053,7 @@ module tb_sched;
   // The scheduler's share of the event-to-delta budget is 6 cycles from the
   // token to the dispatch, as for the first mid of a chain on an idle engine.
   localparam int SCHED_SHARE = 6;
+  localparam int NEW_BOOK_OTHERS[4] = '{2, 4, 8, 15};  // refreshing books beside a new one
   localparam int RAIL_BLOCKS = (NUM_BLOCKS >= 16) ? 16 : NUM_BLOCKS;
   localparam int SHARED_BLOCKS = (NUM_BLOCKS >= CHAIN_BLOCKS + 2) ? 2 : 1;  // of the second book
 
@@ -1229,9 +1230,8 @@ module tb_sched;
   endtask
 
   // A new book starts while other books refresh whole chains and hold their
-  // slots. A book holds at most two slots and the last free one is kept for a
-  // book that holds none, so up to four others leave the new book a slot, and
-  // its first block goes out ahead of their turns.
+  // slots. Every book has slots of its own, so the new book's first block goes
+  // out ahead of their turns however many others refresh.
   task automatic case_new_book(inout int tag, input int others);
     mask_t full_mask;
     int    worst;
@@ -1650,8 +1650,9 @@ module tb_sched;
     case_rail_blocks(tag);
     case_shared_lanes(tag);
     case_busy_book(tag);
-    for (int others = 2; others <= 4; others++) begin
-      if (NUM_BOOKS > others && NUM_BLOCKS >= others * CHAIN_BLOCKS + 2) case_new_book(tag, others);
+    foreach (NEW_BOOK_OTHERS[i]) begin
+      if (NUM_BOOKS > NEW_BOOK_OTHERS[i] && NUM_BLOCKS >= NEW_BOOK_OTHERS[i] * CHAIN_BLOCKS + 2)
+        case_new_book(tag, NEW_BOOK_OTHERS[i]);
     end
 
     $display("%0d dispatches, %0d strike events, %0d commands applied (%0d refused)", disp_count,
