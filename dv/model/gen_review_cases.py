@@ -1,7 +1,7 @@
 import random
 
-from gen_cases import bind, read_book_registers
-from gen_slide_cases import SlideCase, slide_registers
+from gen_cases import SETTLE, bind, read_book_registers
+from gen_slide_cases import Mix, Orders, SlideCase, chain_on, fill, slide_registers
 from host import GUARD_CNT
 from qlb_model import ASK, BID, BOOK_FULL, NUM_TICKS
 
@@ -113,4 +113,67 @@ def case_slide_full_entering():
     return case
 
 
-REVIEW_CASES = [case_slide_full_entering]
+OWN_EVENTS = 10000  # one every 2 cycles, 20,000 cycles, past the slide's completion at about 17,000
+OWN_KINDS = {'add': 3, 'resize': 2, 'move': 2, 'delete': 1, 'execute': 1}
+
+
+# The bid side is the market side and built, so it waits until its folds reach a level, and the
+# book is crossed once they have (bids above the old top, asks in the middle). Its deltas are
+# those of the chain before the slide and of the market set after it. The events run on past the
+# completion record, which came 16,926 cycles after the slide's beat on seeds 1 to 3.
+def case_slide_own_events():
+    """A slide up 128 whose only events are its own book's, one every 2 cycles, while it folds."""
+    case = SlideCase('slide_own_events')
+    rng = random.Random(128)
+    base = 8192
+    a = 0x6A0
+    shift = 128
+    top = base + NUM_TICKS
+    market = base + NUM_TICKS // 2
+    bind(case, [(0, 0, a, base)])
+    case.backpressure(100, 100)
+    orders = Orders(case, rng, 0, a, 0, 0x100)
+    bids, asks = (market - 20, market), (market + 1, market + 21)
+    fill(orders, BID, *bids, 10)
+    fill(orders, ASK, *asks, 10)
+    case.quiet()
+    chain_on(case, rng, 0, 0, range(0, 16))
+    case.idle(SETTLE)
+
+    # Bids above the top that enter, asks above it that enter or stay beyond, orders below the base
+    fill(orders, BID, top, top + shift, 6)
+    fill(orders, ASK, top, top + 192, 6)
+    fill(orders, BID, base - 64, base, 6)
+    fill(orders, ASK, base - 64, base, 6)
+    case.quiet()
+
+    entering = (top, top + shift)
+    mix = Mix(orders, {BID: [bids, entering], ASK: [asks, entering]}, OWN_KINDS)
+    case.note(f'immediate slide up {shift}, then only book 0 events, one every 2 cycles, while it folds')
+    case.host.slide(0, 0, case.next_tag(), shift)
+    case.rate_check(True)
+    orders.add(BID, rng.randrange(*bids))
+    assert case.model.books[0].slide is not None, f'{case.name}: the slide was not accepted'
+    for _ in range(OWN_EVENTS):
+        mix.step(gap=1)
+    case.rate_check(False)
+    case.wait_slide(0)
+    case.quiet()
+
+    case.note('book 0 cleared and given a market again, so its mid and deltas come back')
+    case.clear(a)
+    bid_id, _ = orders.add(BID, market - 5, 5)
+    ask_id, _ = orders.add(ASK, market + 5, 5)
+    case.idle(SETTLE)
+    for bid, ask in ((market - 3, market + 5), (market - 3, market + 2), (market - 8, market + 2),
+                     (market, market + 9)):
+        orders.modify(bid_id, bid, 5)
+        orders.modify(ask_id, ask, 5)
+        case.idle(SETTLE)
+    case.quiet()
+    slide_registers(case, [0])
+    read_book_registers(case, [0], [0])
+    return case
+
+
+REVIEW_CASES = [case_slide_full_entering, case_slide_own_events]
