@@ -227,31 +227,30 @@ lies after its book's last pick. The pick is two prefix ORs over the 256
 blocks, one over the flagged blocks and one over all of them, and the prefix
 that finds the pick also gives the book's new flags.
 
-A scanned block with dirty strikes waits in one of BLKQ_DEPTH slots, which
-keeps its book, its block and the strikes still to go. There are 8 slots at
-full size and twice the book count in the smaller builds. The dispatcher sends
-one pair a cycle from the current slot, and the books with slots take the
-lanes in turn, one pair each. The next slot is the oldest slot of the first
-book after the current one, wrapping, with the current book last, so books
-alternate pair by pair and a single book keeps its slot until the block is
-done. The choice is made from registered state for the next cycle, and the pop
-and push of the cycle only select between precomputed results, so the current
-slot is read through an 8-way mux as the head of a FIFO would be.
+A scanned block with dirty strikes waits in a dispatch slot, which keeps its
+block and the strikes still to go. Each book has two slots of its own
+(BOOK_SLOTS), kept in age order as a two-entry ring, so a new refresh finds a
+slot however many other books refresh. Two slots keep the lanes busy for a
+single book, because the next block is scanned while the last one is sent. The
+dispatcher sends one pair a cycle from the current slot, which is the oldest
+slot of the current book, and the books with slots take the lanes in turn,
+one pair each. The next book is the first book with a slot after the current
+one, wrapping, with the current book last, so books alternate pair by pair and
+a book alone takes every cycle. The choice is a round
+robin over the 16 books, made from registered state for the next cycle, and
+the pop and push of the cycle only select between precomputed results.
 
-The slots are reserved at the pick. A book holds at most two, which keeps the
-lanes busy for a single book, and the last free slot is kept for a book that
-holds none. A new refresh therefore finds a slot while at most four other
-books hold theirs. In the dispatcher a book is new from the start of its
-refresh to its first dispatch, and a slot of a new book jumps the turns and
-goes next. The cycle after a jump takes the turns up again from the book
-before it, with the jumping book last, and cannot jump itself, so jumps take
-at most every other cycle from the other books. A book limited to two slots
-cannot keep the pick from the others by restarting often. A refresh that
-starts while five or more others hold every slot waits until one of their
-blocks is done. A block scanned again while an older scan of it still waits
-adds its strikes to that slot and hands its own reservation back, so a book
-holds at most one slot a block and a restart never queues a stale scan ahead
-of the new one.
+The slots are reserved at the pick. A book takes a slot only while it holds
+fewer than two, counting the block in the read stage. In the dispatcher a
+book is new from the start of its refresh to its first dispatch, and a new
+book jumps the turns and goes next. The cycle after a jump takes the turns up
+again from the book before it, with the jumping book last, and cannot jump
+itself, so jumps take at most every other cycle from the other books. A book
+limited to two slots cannot keep the pick from the others by restarting
+often. A block scanned again while an older scan of it still waits adds its
+strikes to that slot and hands its own reservation back, so a book holds at
+most one slot a block and a restart never queues a stale scan ahead of the
+new one.
 
 A host write waits for dispatches of its strike and bank in the last
 PRM_GUARD cycles. A dispatch in the write's own cycle is not checked, because

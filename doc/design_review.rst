@@ -626,10 +626,10 @@ found the row of the three restarts.
        kept for a book that holds none. A book whose refresh has started goes
        ahead of the others' turns in the pick until its first block is
        scanned, and in the dispatcher until its first pair is sent. With five
-       or more other books refreshing, a new refresh can still wait for a
-       slot, which is a listed known issue (latency_many_books).
-     - make tb-test (latency_three_books, latency_many_books as a known
-       failure), make unit-sched (new book beside two to four chains)
+       or more other books refreshing, a new refresh could still wait for a
+       slot (see the row on five to fifteen refreshes).
+     - make tb-test (latency_three_books), make unit-sched (new book beside
+       two and four chains)
    * - A book restarts three times in a row, each restart scanning its first
        block into a slot with the old ln S, and the scan of the new ln S waits
        behind them. A dirty strike was dispatched 9 cycles after its refresh
@@ -645,6 +645,27 @@ found the row of the three restarts.
      - Minimum port delays model the neighbouring flop at the fast corner, and
        the layout report gives the port slacks and fails on a negative one.
      - make pnr-<unit> (see the layout notes)
+   * - Five to fifteen other books refresh 128- or 256-strike chains, and a
+       last book's best moves 0 to 58 cycles after the last of their events.
+       The others hold all 8 slots, so its first block waits until one of
+       their blocks is done, and its first delta took 44 to 109 cycles.
+     - medium
+     - Each book has two dispatch slots of its own, kept as a two-entry ring,
+       and the next book is a round robin over the books with slots, so a
+       new refresh always finds a slot and its first block goes ahead of the
+       turns.
+     - make tb-test (latency_many_books, latency_every_book), make unit-sched
+       (new book beside 8 and 15 chains)
+   * - A slide of book 0 folds while book 0 sends an event every 2 cycles, so
+       fold beats and the book's slot tokens alternate. Each fold marked the
+       book owed in the cycle of one of its slot tokens, the owed flag never
+       fell, and a_owed_served stopped the run 81 cycles after the first
+       snapshot beat, although every beat and delta was right.
+     - low
+     - The check's age restarts whenever a token or clear of the book
+       carries its updates, so it measures the wait of the oldest update that
+       nothing has carried.
+     - make tb-test (slide_own_events)
 
 Runs behind the tables
 ----------------------

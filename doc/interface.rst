@@ -460,8 +460,7 @@ Latency and throughput
 ======================================================  ===================
 Figure                                                  Requirement
 ======================================================  ===================
-event beat accepted to first delta beat of its stamp,   40 cycles at most
-at most four other books refreshing
+event beat accepted to first delta beat of its stamp    40 cycles at most
 event beat accepted to last delta of a 256-strike       170 cycles at most
 chain, 128 even and 128 odd, engine idle
 sustained event rate with no backpressure               one every 2 cycles
@@ -494,11 +493,9 @@ takes about ``36 + max(E, O)`` cycles. The host should place each chain's
 strikes evenly between even and odd indexes. Refreshes of different books share
 the lanes in turn, one dispatch of an even and an odd strike per book, and the
 first pair of a new refresh goes ahead of the turns, unless another new
-refresh went ahead in the cycle before. A refresh that starts while at most
-four other books refresh finds a dispatch slot, and each chain takes about as
-many times longer as there are refreshes running. A refresh that starts while
-five or more other books' refreshes hold every slot waits until one of their
-blocks is done.
+refresh went ahead in the cycle before. Each book has dispatch slots of its
+own, so this holds however many books refresh, and each chain takes about as
+many times longer as there are refreshes running.
 
 Commands
 --------

@@ -364,9 +364,9 @@ Some points are weaker than their names:
 * The running-refresh and in-flight windows are fixed cycle counts, so a point
   that uses them can count a refresh that has just ended.
 
-The case of ``dv/model/gen_review_cases.py`` was added for the design-review
-row of a slide with 65,536 entering orders, which had no test that would fail
-without its fix. ``slide_full_entering`` fills one book with 65,500 orders of
+The first case of ``dv/model/gen_review_cases.py`` was added for the
+design-review row of a slide with 65,536 entering orders, which had no test
+that would fail without its fix. ``slide_full_entering`` fills one book with 65,500 orders of
 sequential IDs, 65,404 of them asks in the 2,048 ticks above the window, and
 slides the window up by 2,048. 70,000 events then arrive at one every 2 cycles
 on that book. A fifth of them move an ask to another price, which takes both
@@ -386,6 +386,15 @@ Case                 Events   Cycles   Slide          CPU time
 ===================  =======  =======  =============  =============
 slide_full_entering  135,500  280,936  70,464 cycles  190 s, 199 s
 ===================  =======  =======  =============  =============
+
+``slide_own_events`` slides book 0 up by 128 with an immediate command
+carried by its own add, with 6 bids and 6 asks entering above the old top, 6
+asks beyond them and 12 orders below the base. The only events that follow are
+10,000 of book 0, one every 2 cycles under the rate check, half of the new
+prices in the entering range, so fold beats and the book's slot tokens
+alternate at the level port. A clear, a new market and four mid moves follow
+for deltas. The best tracker's owed check (``a_owed_served``) must hold
+throughout.
 
 Best and commit checkers in the testbench
 -----------------------------------------
@@ -735,6 +744,13 @@ latency_many_books    books 0 to 14 with 256 strikes each and book 15 with 32,
                       4, 10, 30, 60 and 120 cycles after the last of them (``L``
                       line on book 15 at 40 cycles, and at 40 + 32 per refresh
                       running for its last delta).
+latency_every_book    books 0 to 14 with 256 strikes each and book 15 with 32,
+                      window base 2,048 and m = 4,096. Five, nine or fifteen
+                      long chains are refreshed by bid moves one event every 2
+                      cycles, and book 15's bid moves 0, 9 or 58 cycles after
+                      the last of them (``L`` line on book 15 at 40 cycles).
+                      The long chains are then cut to 128 strikes and the runs
+                      repeat at offsets 0 and 58. Only bank 0 is staged.
 fold_full_level       65,536 asks of quantity 1 with IDs 0 to 65,535, 5 ticks
                       above the window of book 0, are folded by a slide of +64
                       into one snapshot of 65,536 lots and 65,536 orders. After a
@@ -746,13 +762,9 @@ fold_full_level       65,536 asks of quantity 1 with IDs 0 to 65,535, 5 ticks
 fold_full_level sends 131,095 events at one every 2 cycles, so it is among the
 longest cases and is listed in ``dv/tests/long_cases.txt``.
 
-latency_many_books fails on the current RTL and is listed in
-``dv/tests/known_issues.txt``. A refresh that starts while five or more other
-refreshes hold every dispatch slot waits until one of their blocks is done,
-which the 40 cycles of use case 1 do not allow. latency_three_books passes. On
-seed 1 the first delta of the short chain's book took the cycles below, by the
-number of other refreshes and the gap of its ``E`` line after the last long
-chain's event (make tb-case).
+On seed 1 the first delta of the short chain's book took the cycles below, by
+the number of other refreshes and the gap of its ``E`` line after the last
+long chain's event (make tb-case).
 
 ===============  =====  =====  ======  ======  ======  =======
 Other refreshes  Gap 0  Gap 4  Gap 10  Gap 30  Gap 60  Gap 120
@@ -761,10 +773,10 @@ one              40     39     39      39      39      39
 two              40     39     39      39      39      39
 three            40     39     39      39      39      39
 four             40     39     39      39      39      39
-five             65     61     55      39      45      39
-six              70     66     60      41      46      39
-eight            70     66     60      40      53      57
-fifteen          123    119    113     93      63      50
+five             40     39     39      39      39      39
+six              40     39     39      39      39      39
+eight            40     39     39      39      39      39
+fifteen          40     39     39      39      39      39
 ===============  =====  =====  ======  ======  ======  =======
 
 The first three rows are latency_three_books and the others are
@@ -1403,8 +1415,9 @@ Trace
        unbalanced_chain, the soak cases, release_full_chain,
        latency_rail_blocks (clean strikes ahead of the dirty ones),
        latency_shared_lanes (another book's refresh in the lanes) and
-       latency_three_books (two and three other refreshes in the lanes) and
-       latency_many_books (four to fifteen, a listed known failure)
+       latency_three_books (two and three other refreshes in the lanes),
+       latency_many_books (four to fifteen) and latency_every_book (five,
+       nine and fifteen, 256- and 128-strike chains)
    * - Use case 2: no backpressure at one event every 2 cycles
      - S lines in random_books, dr1_named_commands, reconfig_load, mid_sweep,
        full_random, full_sequential, the slide and soak cases, and

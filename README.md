@@ -26,7 +26,7 @@ tested at the top level. "Requirement trace" in the testbench note names the
 cases of each requirement, and the few interface rules that the top-level host
 model cannot drive (write strobes, `o_irq`'s value, counter saturation) are
 tested by a unit testbench and two proofs. No data corruption or hang is known.
-Six known issues miss a requirement in part, each under a stated condition,
+Five known issues miss a requirement in part, each under a stated condition,
 and Known issues gives their figures:
 
 - the slide guard can stall the input when every slot carries a price-moving
@@ -34,8 +34,6 @@ and Known issues gives their figures:
 - a side being built by a slide reports empty, with its window flag, until its
   entering levels are exact;
 - random order IDs fill the table before 65,536 orders, at 44,868;
-- the first delta can take more than 40 cycles while five or more other books
-  refresh;
 - the block is timed at 450 MHz in ASAP7 before placement as a whole, but
   after routing, with hold checked at the ports, for some units only, because
   the ladder and the order table have no closed layout;
@@ -46,7 +44,7 @@ and Known issues gives their figures:
 | --- | --- |
 | RTL | `rtl/qlb.f`: the eight units with their submodules, the package, the RAM wrapper and its ASAP7 mapping |
 | Interface | `doc/interface.rst` and the C header `sw/include/qlb_regs.h`, which `make lint-regs` checks against each other and against qlb_cfg |
-| Verification | the reference model, 82 top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
+| Verification | the reference model, 84 top-level cases, seven unit testbenches, 13 SymbiYosys proofs and 31 deliberate test bugs |
 | Implementation | the ASAP7 synthesis and timing flow and the layout config of the reduced build |
 | Feed handler | `qlb_fh_top`, a block of its own with A/B line arbitration and gap recovery, whose event output drives the event input (see Feed handler) |
 
@@ -58,10 +56,10 @@ This tree changes the release RTL of `qlb_top` in four places:
   window flag moves outside its own slots, so a mid that a fold brings back is
   refreshed at once (interface note, When a strike is refreshed);
 - the scheduler skips blocks whose rail strikes are clean for the mid, and its
-  block queue became dispatch slots (8 at full size, at most two a book) that
-  the books take in turn, a pair each, with a new refresh's first block picked
-  and sent ahead of the turns, so a new refresh is not held behind the blocks
-  of up to four other refreshing books;
+  block queue became two dispatch slots for every book, which the books take
+  in turn, a pair each, with a new refresh's first block picked and sent ahead
+  of the turns, so a new refresh is not held behind the blocks of other
+  refreshing books;
 - the ladder's fold check reads a level's quantity and count as unsigned.
 
 The SDC also gained minimum port delays, so hold is checked at every port and
@@ -359,7 +357,6 @@ says whether it misses one of the customer's requirements.
 | A side can report empty during a slide | yes, "top of book stays exact throughout" (use case 3), for the side being built | A side being built reports empty with its window flag, and the book's deltas are held, while its overlap has no live level or, on the side the window moves past, until its first fold. That side is built only if it held an order beyond the window edge when the slide was accepted. The flag tells the consumer that the side is not exact. |
 | A side's window flag can trail its last fold by two cycles | no, the interface note allows a waiting side until the completion record | The window flags read the book's slide state two cycles late, so that a slot's flags never include the next slot's slide or clear. A market side whose folds have all finished while it still holds no live entering level can therefore report waiting for up to two cycles longer. |
 | Random order IDs fill the table before 65,536 orders | yes, 65,536 live orders, for random IDs | make capacity places 44,868 orders with random IDs and 65,568 with sequential IDs before the first refusal. An order can go only to its set in each half, and a set holds 4 ways, as the specified 16,384 sets of 4 ways and 32-entry CAM give. A refused add is counted as FULL and marks the book stale, as use case 4 asks. |
-| The first delta can take more than 40 cycles while five or more other books refresh | yes, the first delta within 40 cycles (use case 1), while five or more other books refresh | The lanes take the books that hold dispatch slots in turn, a pair each, from 8 slots at full size. A book holds at most two, and the last free slot is kept for a book that holds none, so a new refresh finds a slot while at most four other books refresh, and its first block is picked and sent ahead of the turns. latency_three_books (one to three other refreshes) and the four-book rows of latency_many_books took 39 and 40 cycles. A book that starts while five or more others hold every slot waits until one of their blocks is done: latency_many_books, a listed known failure, measured up to 65, 70, 70 and 123 cycles with five, six, eight and fifteen other 256-strike refreshes (make tb-case). Meeting the bound for every book at once needs a slot for each book, two for full rate, which this tree does not have. The latency table of the interface note states the condition. |
 | Command reports rely on a fixed lag | no | `qlb_cfg` delays ingress command reports by the four cycles the ladder takes to report a slide (`BCMD_REPORT_LAG`), so that BCMD_DONE follows slot order. A change in the order-table or ladder latency must change it, and an assertion fires if it drifts. |
 | Reserved sched kinds are accepted | no, the interface note reserves them | Kinds 5 to 7 of SCMD_PUSH are queued, do nothing and report status OK. |
 
