@@ -166,10 +166,10 @@ case files").
 
 Every figure below was measured by the target in its last column. The
 top-level cases, latency figures, unit tests, coverage, proofs and test bugs
-were measured on this tree. The synthesis of the whole block (`make synth`),
-the netlist and four-state runs and the accuracy and capacity figures are of
-the release RTL and were not run again, and so is every layout figure that
-the layout row does not give for this tree. A Yosys equivalence check of the
+were measured on this tree, and so was the synthesis of the whole block
+(`make synth`). The netlist and four-state runs and the accuracy and capacity
+figures are of the release RTL and were not run again, and so is every layout
+figure that the layout row does not give for this tree. A Yosys equivalence check of the
 flattened order table, before against after its split, proved every point at
 the small and reduced sizes (run by hand, not a make target). The top-level figures come from `make tb-test`, which prints
 the worst of each figure over all cases after the per-case lines, and the
@@ -196,8 +196,8 @@ reference model.
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
 | deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 487 s in the CI run below | make mutants |
 | formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
-| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 265.9 ps (scheduler), 329.0 ps (ladder), 639.0 ps (mid and log), 723.1 ps (order table), 816.9 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script, all of the release RTL. This tree's scheduler before its last change (a rescanned block joins its waiting slot) gives 235.2 ps with 552,870 cells and 64 macros, on the same block-wide strike update path (505,443 cells on the release RTL), and this tree's best tracker 762.2 ps with 71,675 cells | make synth, make synth SYN_TOP=qlb_sched, make synth SYN_TOP=qlb_best |
-| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 265.9 ps (1,365,984 cells, 2,538 RAM macros, no failing endpoint; worst path in the scheduler's strike state, worst between units 651.8 ps from the order table to the ladder), in 66 min 47 s with 4 unit runs side by side | make synth |
+| worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 329.0 ps (ladder), 363.0 ps (scheduler), 553.2 ps (order table), 627.3 ps (mid and log), 762.2 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script. The scheduler has 560,819 cells and 64 macros, and its worst path is the block-wide strike update | make synth, make synth SYN_TOP=qlb_sched |
+| worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 343.3 ps (1,424,549 cells, 2,538 RAM macros, no failing endpoint; worst path in the ladder's slide age matrix, worst between units 651.8 ps from the order table to the ladder), in 86 min 49 s with 2 unit runs side by side | make synth |
 | event inputs before their first flop | data bits through multiplexers only (interface note) | every bit passes, deepest i_ev_tvalid path 6 cells | make elab |
 | full-size elaboration | no latch, loop or multiple driver | 0 problems on 121,627 cells, in 1 min 13 s and 1.1 GB | make elab-full |
 | plain testbench build | within 10 minutes | 8 min 52 s with 4 compile jobs (10 min 23 s of processor time), beside a synthesis, a layout and a second testbench build | make tb-build |
