@@ -461,7 +461,9 @@ Latency and throughput
 Figure                                                  Requirement
 ======================================================  ===================
 event beat accepted to first delta beat of its stamp,   40 cycles at most
-at most four other books refreshing
+at most four other books refreshing, no strike of the
+book waiting from a swap or stale clear in or before
+that slot
 event beat accepted to last delta of a 256-strike       170 cycles at most
 chain, 128 even and 128 odd, engine idle
 sustained event rate with no backpressure               one every 2 cycles
@@ -720,7 +722,15 @@ completes                                      record was made before the slide 
                                                level port is never refused as SLIDE_BUSY
 new ln S during a refresh                      the refresh restarts at the new value, and every
                                                strike of the chain that is dirty for it is
-                                               computed again
+                                               computed again. Strikes still marked by a swap
+                                               or stale clear are computed in the same pass,
+                                               in block order from the scan's position, and one
+                                               whose delta does not change gives no beat. The
+                                               first beat of the new stamp can therefore come
+                                               after them. A strike still waiting from its add
+                                               is computed in the same pass and gives a beat
+                                               with the new stamp, because its first result is
+                                               always emitted
 sched command or stale clear during a refresh  the refresh restarts with the command's stamp, so
 of its book                                    a strike waiting for the older stamp can leave
                                                with the newer one
