@@ -178,13 +178,58 @@ module qlb_fv_sched_bound
 `endif
   end
 
+  logic               turn_wait;
+
 `ifdef FORMAL
   assign credit_wait = 1'b0;
+  assign turn_wait   = 1'b0;
 `else
   // The bound holds for a delta consumer that drains, and the testbench consumer
   // can stall for any time, so cycles without a credit for every lane are not
   // counted in simulation.
   assign credit_wait = i_credit < CREDIT_W'(NUM_LANES);
+
+  // TURNS OF OTHER BOOKS
+  // The simulation bound is the dispatch time of one full chain, and the
+  // lanes also serve other books, which can keep refreshing for as long as
+  // their tokens come. A dispatch of another book is not counted when it is
+  // that book's first turn since the checked book last sent, or the first
+  // pair of a new refresh of it and the cycle before took no such pair.
+  // A second turn of a book in one round is counted, so a book that is kept
+  // from its turns still fails.
+  book_vec_t served_r;  // books that had a turn since the checked book sent
+  book_vec_t fresh_r;  // books restarted and not dispatched since
+  logic      fresh_turn_r;
+  logic      own_sent;
+  logic      other_sent;
+  logic      fresh_turn;
+
+  assign own_sent   = i_dispatch.valid && (i_dispatch.book == check_book);
+  assign other_sent = i_dispatch.valid && (i_dispatch.book != check_book);
+  assign fresh_turn = other_sent && fresh_r[i_dispatch.book] && !fresh_turn_r;
+  assign turn_wait  = other_sent && (fresh_turn || !served_r[i_dispatch.book]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      served_r     <= '0;
+      fresh_r      <= '0;
+      fresh_turn_r <= 1'b0;
+    end else begin
+      fresh_turn_r <= fresh_turn;
+      for (int u = 0; u < NUM_BOOKS; u++) begin
+        if (i_restart[u]) begin
+          fresh_r[u] <= 1'b1;
+        end else if (i_dispatch.valid && (i_dispatch.book == book_t'(u))) begin
+          fresh_r[u] <= 1'b0;
+        end
+      end
+      if (restart_r || own_sent) begin
+        served_r <= '0;
+      end else if (other_sent && !fresh_turn) begin
+        served_r[i_dispatch.book] <= 1'b1;
+      end
+    end
+  end
 `endif
 
   // The timer holds the cycles since the start, so at the dispatch it is the wait
@@ -198,7 +243,7 @@ module qlb_fv_sched_bound
       forced_r  <= forced_nxt;
       if (restart_r) begin
         timer_r <= TIMER_W'(1);
-      end else if (timer_r != '1 && !credit_wait) begin
+      end else if (timer_r != '1 && !credit_wait && !turn_wait) begin
         timer_r <= timer_r + 1'b1;
       end
     end

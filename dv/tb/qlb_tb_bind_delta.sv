@@ -64,7 +64,8 @@ bind qlb_top qlb_fv_delta_stamp u_fv_delta_stamp (
 // DIRTY STRIKE BOUND
 // The small-build bound does not hold at full size, where a chain holds up to
 // 4,096 strikes. The wait is checked against the dispatch time of a full
-// chain, so a dirty strike that is never dispatched fails.
+// chain, without the turns that the lanes give other books, so a dirty strike
+// that is never dispatched fails.
 bind qlb_top qlb_fv_sched_bound #(
     .BOUND(qlb_pkg::NUM_STRIKES / qlb_pkg::NUM_LANES + 64)
 ) u_fv_sched_bound (
