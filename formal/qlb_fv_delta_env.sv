@@ -19,6 +19,8 @@ module qlb_fv_delta_env
   logic                      bests_r;  // a bests update in the last cycle
   book_vec_t                 books_r;  // books of the last cycle's token
   book_vec_t                 stale_r;
+  book_vec_t                 mid_r;  // books with a mid, as the scheduler holds them
+  book_vec_t                 mid_nxt;
   logic      [NUM_FEEDS-1:0] seq_seen_r;
   seq_t                      seq_last_r [NUM_FEEDS];
 
@@ -28,6 +30,7 @@ module qlb_fv_delta_env
       bests_r    <= 1'b0;
       books_r    <= '0;
       stale_r    <= '0;
+      mid_r      <= '0;
       seq_seen_r <= '0;
     end else begin
       token_r <= i_token.valid && !i_token.bests_only;
@@ -41,6 +44,7 @@ module qlb_fv_delta_env
       end
       if (i_token.valid) begin
         stale_r <= i_token.stale;
+        mid_r   <= mid_nxt;
       end
       if (i_token.valid && i_token.seq_ok) begin
         seq_seen_r[i_token.feed] <= 1'b1;
@@ -51,6 +55,17 @@ module qlb_fv_delta_env
   always_ff @(posedge i_clk) begin
     if (i_token.valid && i_token.seq_ok) begin
       seq_last_r[i_token.feed] <= i_token.seq;
+    end
+  end
+
+  // Mid flags after the token
+  always_comb begin
+    mid_nxt = mid_r;
+    if (i_token.clr_valid) begin
+      mid_nxt[i_token.clr_book] = 1'b0;
+    end
+    if (i_token.book_valid && i_token.seq_ok) begin
+      mid_nxt[i_token.book] = i_token.has_mid;
     end
   end
 
@@ -99,8 +114,21 @@ module qlb_fv_delta_env
     end
   end
 
+  // A bests update carries the newest accepted sequence of its feed again. A
+  // fold moves a book's bests only by ending a side's wait, so such an update
+  // leaves the mid of a book that has one as it is. Without this rule a second
+  // ln S under a stamp already dispatched would reach the lanes.
+  logic seq_repeat;
+  logic bests_mid;
+
+  assign seq_repeat = i_token.valid && i_token.bests_only && i_token.seq_ok
+      && seq_seen_r[i_token.feed] && (i_token.seq == seq_last_r[i_token.feed]);
+
   assign token_rises = !(i_token.valid && i_token.seq_ok && seq_seen_r[i_token.feed])
-      || (i_token.seq > seq_last_r[i_token.feed]);
+      || (i_token.seq > seq_last_r[i_token.feed]) || seq_repeat;
+
+  assign bests_mid = !(seq_repeat && mid_r[i_token.book])
+      || (i_token.has_mid && !i_token.mid_changed);
 
   // HOST RULES
   // A sched command names its book's feed, and a parameter write is held
@@ -148,6 +176,8 @@ module qlb_fv_delta_env
   assume property (@(posedge i_clk) disable iff (!i_rst_n) token_dropped);
   m_prm_held :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) prm_held);
+  m_bests_mid :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) bests_mid);
 
   // The host may name another feed, rebind a book or resync a feed backwards,
   // so the testbench breaks these three on purpose. They narrow the proofs

@@ -95,6 +95,52 @@ module qlb_fv_dlt_wait
       .i_strike_evt (strike_evt),
       .i_lane_prm_wr(lane_prm_wr)
   );
+
+  // REFRESH BY A REPEATED SEQUENCE
+  // A bests update that repeats its feed's newest sequence and restarts its
+  // book, and a later dispatch of the checked strike under that stamp
+  logic  repeat_r;  // such an update in the last cycle
+  book_t repeat_book_r;
+  seq_t  repeat_seq_r;
+  logic  refresh_r;  // and it restarted the book
+  book_t refresh_book_r;
+  seq_t  refresh_seq_r;
+  logic  refresh_hit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      repeat_r  <= 1'b0;
+      refresh_r <= 1'b0;
+    end else begin
+      repeat_r <= u_fv_delta_env.seq_repeat;
+      if (repeat_r && u_sched.restart[repeat_book_r]) begin
+        refresh_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    repeat_book_r <= token.book;
+    repeat_seq_r  <= token.seq;
+    if (repeat_r && u_sched.restart[repeat_book_r]) begin
+      refresh_book_r <= repeat_book_r;
+      refresh_seq_r  <= repeat_seq_r;
+    end
+  end
+
+  always_comb begin
+    refresh_hit = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (refresh_r && dispatch.valid && dispatch.lane[l].valid
+          && (dispatch.lane[l].strike == any_strike_r) && (dispatch.book == refresh_book_r)
+          && (dispatch.stamp == refresh_seq_r)) begin
+        refresh_hit = 1'b1;
+      end
+    end
+  end
+
+  c_repeat_refresh :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refresh_hit);
 `else
   qlb_fv_sched_bound u_fv_sched_bound (
       .i_clk         (i_clk),
