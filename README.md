@@ -392,6 +392,7 @@ says whether it misses one of the customer's requirements.
 | The netlist is tested on one case in Icarus only | no | `make xcheck-gl` runs `reduced_basic` on the netlist from X and judges every beat against the model and the RTL run, but the slide rules of the top-level checkers are not applied (that case has no slide), and the L, F and C rules are never exercised. The RTL run goes through the same Yosys front end as synthesis, so only the model check would catch a front-end fault common to both. `make gl-test` (Verilator on the netlist) did not finish elaborating an earlier 358,355-cell netlist in 50 minutes and was not run on this release. |
 | The four-state check runs at the reduced size, and on the RTL through Yosys | no | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
 | The stamp proofs assume the best tracker's fold rule | no | The environment of sched_order, delta_bank and sched_bound lets a bests-only token carry the newest sequence of its book's feed again, as the best tracker sends it, provided the token leaves the mid of a book that has one as it is (`m_bests_mid`). That is the tracker's rule that a fold changes a book's bests only by ending a side's wait, when the book has no mid. No proof shows the rule. The testbench checks it in every case, and the refresh it brings is run by refresh_fold_mid, soak_slides and the slide cases. With the token free to change a mid, sched_order fails `a_same_stamp` at step 11 with two dispatches of a strike under one stamp and two ln S, whose results the delta port could emit as two beats with one sequence. The fold check of the ladder is not in any proof either, because the proofs read the RTL with its assertions for simulation left out, and it is tested by the ladder unit test and fold_full_level. |
+| The sched_order proof runs over the time of a CI task | no | The prove task passes depth 15 in 16 min 18 s in `make -j3 formal` at a load of 5 to 9, twice the 8 minutes a task may take in CI, and step 14 takes most of it. Run on its own on the same RTL it took 10 min 48 s with the environment from before bests-only tokens could repeat a sequence and 19 min 37 s with the current one, at loads of 5 to 30. CI starts it first, and the whole formal run took 18 min 48 s. |
 | The level proof does not reach a slide's folds | partly, the proof "a symbolic level's aggregate equals the sum of its live orders" is bounded and leaves out folds | `level` is bounded at 13 steps, the most that decides within the CI budget (step 13 alone ran over 10 minutes with yices, and bitwuzla and boolector were no faster). A slide accepted in the first slot is still in its walk at step 13, so rebuild adds, quiet sums and folds are checked only by the same checker bound into the testbench, which tracks every level of every case. Its cover task reaches a fold at step 25. No assumption removes a feature. |
 | Stamp order and the dirty-strike bound are each two proofs | no, together they give the stated bound | `sched_order` and `delta_stamp`, and `sched_bound` and `delta_port`, are joined at the dispatch port, because a run of qlb_sched and qlb_delta together did not reach a second beat of a strike within 5 minutes. `delta_bank` starts at the scheduler's host write port, because with qlb_cfg and its AXI4-Lite handshakes in the model its cover was not reached within 28 steps. The bound holds for a refresh that starts with the delta unit idle and no sched command queued, while the host is quiet (`m_quiet`), and is checked for refreshes that start by step 14. In the testbench the bound checker follows one strike a case (strike 0, or the one in the case's plusargs file) with the full-size bound of a 4,096-strike chain and does not count cycles in which the delta consumer holds the credits, so it finds a strike that is never dispatched, not a late one. The quiet cases keep the block idle long enough for it to fire, and a planted fault that never dispatches the followed strike fails both of them. |
 | Formal proofs that read internal signals | no | The best, commit, level, delta and cfg_count checkers read a few internal signals of their units through `bind`, so a rename there must be followed in the checker. The best proof cuts the level and snapshot FIFO storage, so the bests and flags of a beat at the level port are not in it. The commit proof takes the sequence verdict and subscription match from the slot, and a FULL refusal from the table's count. |
