@@ -206,7 +206,7 @@ reference model.
 | control outputs known after reset from X, RTL as Yosys elaborates it, reduced size | every control output known | known from the first edge in reset through 10,726 cycles (224 events, 52 register reads) | make xcheck-rtl |
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
-| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). qlb_best closes with 36,488 of 36,488 nets routed, 0 violations, setup 655.1 and 1,197.0 ps, hold 69.0 and 15.7 ps, hold from its inputs 172.7 and 74.0 ps (36,157 cells, 2 macros, 8,937 hold buffers, utilization 47.1%, 2 h 7 min, 10.7 GB). qlb_mid_log closes with 11,853 of 11,853 nets routed, 0 violations, setup 636.8 and 1,265.9 ps, hold 67.7 and 35.5 ps, hold from its inputs 67.7 and 35.5 ps (11,756 cells, 680 hold buffers, utilization 41.3%, 1 h 23 min, 4.2 GB). qlb_sched closes with 48,795 of 48,795 nets routed, 0 violations, setup 31.1 and 740.5 ps, hold 60.6 and 29.2 ps, hold from its inputs 207.1 and 84.6 ps (48,466 cells, 4 macros, 7,559 hold buffers, utilization 44.4%, 2 h 37 min, 15.3 GB). Its worst setup paths at WC run from input ports through the hold buffers of the port hold repair. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
+| layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). qlb_best closes with 36,488 of 36,488 nets routed, 0 violations, setup 655.1 and 1,197.0 ps, hold 69.0 and 15.7 ps, hold from its inputs 172.7 and 74.0 ps (36,157 cells, 2 macros, 8,937 hold buffers, utilization 47.1%, 2 h 7 min, 10.7 GB). qlb_mid_log closes with 11,853 of 11,853 nets routed, 0 violations, setup 636.8 and 1,265.9 ps, hold 67.7 and 35.5 ps, hold from its inputs 67.7 and 35.5 ps (11,756 cells, 680 hold buffers, utilization 41.3%, 1 h 23 min, 4.2 GB). qlb_sched closes with 49,240 of 49,240 nets routed, 0 violations, setup 48.3 and 741.1 ps, hold 64.5 and 30.0 ps, hold from its inputs 181.6 and 72.5 ps (48,904 cells, 4 macros, 7,292 hold buffers, utilization 44.1%, 3 h 0 min, 15.4 GB). Its worst setup path at WC runs from an input port through the hold buffers of the port hold repair to an output port. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
 | CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | Passed in 32 min 58 s with nothing else running, 3 min over the aim, on a clean clone of this tree before this row. It gave 81 and 100 top-level cases passed in the coverage runs with latency_many_books and latency_leading_skipped failing as listed, every unit test passed, 48 proof tasks passed, and 60 of 61 test bugs killed and 1 waived (487 s) | .ci/run |
 
 ## Formal proofs
@@ -364,7 +364,7 @@ says whether it misses one of the customer's requirements.
 
 | Issue | Misses a requirement | Figure and reason |
 | --- | --- | --- |
-| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing with hold checked at the ports for six units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros (make gl-synth, before the order table's rebuild add queue was cut to 16 entries at that size), so `make pnr` lays the block out unit by unit. With minimum port delays in the SDC, `qlb_delta`, `qlb_ingress`, `qlb_cfg`, `qlb_best`, `qlb_mid_log` and `qlb_sched` close on this tree (make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_mid_log, make pnr-qlb_sched). The scheduler keeps 31.1 ps of setup slack at WC, on an input path that the port hold repair lengthened (see `syn/README.rst`). Three runs of `qlb_ladder` (two of an earlier tree and one of the release RTL) reached the detailed route and were stopped or killed there, the last after 1 h 16 min with 5,259 violations at 60% of its second iteration and 387.4 ps of setup slack after global route, so the ladder needs more room around its 18 tiles. The order table is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_rows, make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. See `syn/README.rst`. |
+| Place and route does not close | yes, 450 MHz in ASAP7 is shown before placement for the whole block, and after routing with hold checked at the ports for six units only | The reduced build (2 books of 256 ticks, 8 sets a half, 64 strikes, shallower stream FIFOs) was 241,852 cells with 50 register-file macros (make gl-synth, before the order table's rebuild add queue was cut to 16 entries at that size), so `make pnr` lays the block out unit by unit. With minimum port delays in the SDC, `qlb_delta`, `qlb_ingress`, `qlb_cfg`, `qlb_best`, `qlb_mid_log` and `qlb_sched` close on this tree (make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_best, make pnr-qlb_mid_log, make pnr-qlb_sched). The scheduler keeps 48.3 ps of setup slack at WC, on a port-to-port path that the port hold repair lengthened (see `syn/README.rst`). Three runs of `qlb_ladder` (two of an earlier tree and one of the release RTL) reached the detailed route and were stopped or killed there, the last after 1 h 16 min with 5,259 violations at 60% of its second iteration and 387.4 ps of setup slack after global route, so the ladder needs more room around its 18 tiles. The order table is laid out as two tops, `qlb_ot_rows` with 28,265 cells and the 20 macros and `qlb_ot_walk` with 15,371 cells (make pnr-synth-qlb_ot_rows, make pnr-synth-qlb_ot_walk), neither of which has been run. A walk step's scan address passes from one to the other and back in one cycle, and each half of that path is timed only against its port budget. See `syn/README.rst`. |
 | RAM wire share is scaled, not measured, at full size | no | After routing at the reduced size, `qlb_best`'s leaf RAMs lost at most 90 ps (read data) and `qlb_delta`'s RAMs at most 106 ps (parameter read data), 327 ps (parameter write data) and 134 ps (last-delta address). Scaled by the square root of the full-size tile count, the delta's parameter write data keeps 330 ps of its 1,933.5 ps before placement, the smallest margin, so no RAM path was re-registered (see `syn/README.rst`). No full-size array has been placed. The ladder's figures are from global route only: address and enable nets lost 320 to 610 ps, write data at most 379 ps and read data at most 242 ps. |
 
 ### Feed handler
