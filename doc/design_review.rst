@@ -698,9 +698,9 @@ passed, ``make unit-fh_cfg`` with 3 passed, and every task of the feed
 handler's proofs in ``make formal``. ``make model`` was not run again.
 
 The rows of the faults found at the ports after the release were run on this
-tree in ``.ci/run``: the top-level cases with 81 passed and
-latency_many_books failing as listed, every unit test of ``make unit`` with
-no failed check, and every task of ``make formal``. The port-hold row was run
+tree in ``.ci/run``: the top-level cases with 84 passed and none failing,
+every unit test of ``make unit`` with no failed check, and every task of
+``make formal``. The port-hold row was run
 as
 ``make pnr-<unit>`` on the units that the layout notes list for this tree.
 

@@ -178,8 +178,8 @@ reference model.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| top-level cases | every case passes | 81 passed, 0 failed, and latency_many_books failed as listed in the known issues, of 82 cases | the coverage run of make tb-test's cases in .ci/run |
-| event beat to first delta, event inputs registered | at most 40 cycles | 40 cycles, the worst over every case that measures it but latency_many_books (123 cycles with fifteen other refreshes, a listed known failure) | the coverage run of make tb-test's cases in .ci/run |
+| top-level cases | every case passes | 84 passed, 0 failed, of 84 cases | the coverage run of make tb-test's cases in .ci/run |
+| event beat to first delta, event inputs registered | at most 40 cycles | 40 cycles, the worst over every case that measures it, among them latency_every_book and latency_many_books with five to fifteen other refreshes | the coverage run of make tb-test's cases in .ci/run |
 | event beat to last delta of a 256-strike chain (128 even, 128 odd) | at most 170 cycles | 166 cycles | make tb-test (deltas, restarts) |
 | chain of 136 even and 120 odd strikes | about 172, from 36 + max(E, O) in the interface note | 174 cycles | make tb-test (unbalanced_chain) |
 | chain of 200 even and 56 odd strikes | about 236, from 36 + max(E, O) in the interface note | 238 cycles | make tb-test (unbalanced_chain) |
@@ -192,7 +192,7 @@ reference model.
 | slots left empty by the guard when every event is a price-moving modify on the folding side | listed limitation | 87 slots left empty for 171 folds (142 stall cycles) | make tb-test (slide_guard) |
 | slide walk of a full table | | 65,579 cycles for 65,568 adds | make unit-order_table |
 | rebuild add queue against its own cycle model | | 145,304 checks at full size, 140,586 at the small size and 129,291 at the reduced size, 0 failed | make unit-ot_addq |
-| RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (728 of 738), branches 96.3% (1,117 of 1,160), over 82 cases | make coverage |
+| RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (726 of 736), branches 96.3% (1,117 of 1,160), over 84 cases | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
 | deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 487 s in the CI run below | make mutants |
 | formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
@@ -207,7 +207,7 @@ reference model.
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). qlb_best closes with 36,488 of 36,488 nets routed, 0 violations, setup 655.1 and 1,197.0 ps, hold 69.0 and 15.7 ps, hold from its inputs 172.7 and 74.0 ps (36,157 cells, 2 macros, 8,937 hold buffers, utilization 47.1%, 2 h 7 min, 10.7 GB). qlb_mid_log closes with 11,853 of 11,853 nets routed, 0 violations, setup 636.8 and 1,265.9 ps, hold 67.7 and 35.5 ps, hold from its inputs 67.7 and 35.5 ps (11,756 cells, 680 hold buffers, utilization 41.3%, 1 h 23 min, 4.2 GB). qlb_sched closes with 49,240 of 49,240 nets routed, 0 violations, setup 48.3 and 741.1 ps, hold 64.5 and 30.0 ps, hold from its inputs 181.6 and 72.5 ps (48,904 cells, 4 macros, 7,292 hold buffers, utilization 44.1%, 3 h 0 min, 15.4 GB). Its worst setup path at WC runs from an input port through the hold buffers of the port hold repair to an output port. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | Passed in 32 min 58 s with nothing else running, 3 min over the aim, on a clean clone of this tree before this row. It gave 81 and 100 top-level cases passed in the coverage runs with latency_many_books and latency_leading_skipped failing as listed, every unit test passed, 48 proof tasks passed, and 60 of 61 test bugs killed and 1 waived (487 s) | .ci/run |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | Passed in 58 min 18 s on a clean clone of this tree before the layout and notes commits, beside the scheduler's detailed route, so the time is not that of an idle machine, which was not measured on this tree. The last idle run, on the tree before the two slots a book, took 32 min 58 s. It gave 84 and 100 top-level cases passed in the coverage runs with latency_leading_skipped failing as listed, every unit test passed, 48 proof tasks passed, and 60 of 61 test bugs killed and 1 waived (627 s) | .ci/run |
 
 ## Formal proofs
 
