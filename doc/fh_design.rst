@@ -153,7 +153,13 @@ decoder never uses them.
 
 ``qlb_fh_decode`` keeps the chunks in a byte window and walks the messages of
 each packet from byte 18, one message a cycle, skipping the first ``first``
-messages. It returns a credit for every chunk that leaves its window. It moves
+messages. A message is taken once its last byte is in the window, or once the
+chunk after the one it starts in is there when it runs further, because those
+two chunks hold every field of a book layout. The rest of a long message is
+popped as it arrives. So a message that ends in the head chunk never waits for
+the chunk behind it. Bodies shorter than 6 bytes, which no book layout has, are
+the exception. One that starts after byte 24 of a chunk that is not its
+packet's last waits for the next chunk. The decoder returns a credit for every chunk that leaves its window. It moves
 a message on only while the event FIFO has a free entry for it, counting the
 events in its own pipeline, so backpressure on ``o_ev`` stops the window and
 then the reader. It numbers the events and counts events, skipped and unknown
