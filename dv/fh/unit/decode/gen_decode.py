@@ -6,6 +6,9 @@ import random
 HDR_BYTES = 18
 CHUNK_BYTES = 32
 MAX_PKT_BYTES = 1472
+# A full window of 8-byte messages (32) behind a full event FIFO (16) drains in
+# about 50 cycles at one message a cycle, so 96 leaves margin for the pipeline.
+HOLD_CYCLES = (96, 160)
 
 ADD, MODIFY, DELETE, EXECUTE, CLEAR = 0x41, 0x55, 0x44, 0x45, 0x43
 SYSTEM, TRADE, STATUS = 0x53, 0x50, 0x48
@@ -92,24 +95,27 @@ class Model:
         self.unknown = 0
 
     def packet(self, data, first):
+        """Walk a packet and give the start, end and event flag of every message."""
         count = int.from_bytes(data[16:18], "big")
         pos = HDR_BYTES
+        walked = []
         for index in range(count):
             length = int.from_bytes(data[pos:pos + 2], "big")
             body = data[pos + 2:pos + 2 + length]
+            made = index >= first and self.message(body)
+            walked.append((pos, pos + 2 + length, made))
             pos += 2 + length
-            if index >= first:
-                self.message(body)
         assert pos == len(data)
+        return walked
 
     def message(self, body):
         kind = body[0]
         if kind in SKIPPED_TYPES:
             self.skipped += 1
-            return
+            return False
         if kind not in BOOK_BODY or len(body) < BOOK_BODY[kind]:
             self.unknown += 1
-            return
+            return False
 
         def field(offset, size):
             return int.from_bytes(body[offset:offset + size], "big")
@@ -123,6 +129,7 @@ class Model:
         tuser = self.seq | field(1, 4) << 64 | side << 96 | BOOK_TYPE[kind] << 97
         self.events.append((tdata, tuser, self.feed))
         self.seq = (self.seq + 1) & (2**64 - 1)
+        return True
 
     def skip(self, count):
         self.seq = (self.seq + count) & (2**64 - 1)
@@ -135,6 +142,7 @@ class Case:
         self.rng = rng
         self.model = Model(base, feed)
         self.next_seq = rng.getrandbits(40)
+        self.covered = set()
 
     def knob(self, name, value):
         self.out.write(f"K {name} {value}\n")
@@ -142,22 +150,60 @@ class Case:
     def base(self, value):
         self.out.write(f"E {value:016x}\n")
 
-    def packet(self, data, first):
+    def hold(self, expected):
+        cycles = self.rng.randint(*HOLD_CYCLES)
+        self.out.write(f"H {cycles} {expected}\n")
+
+    def hold_in_packet(self, data, first, walked, before, offset):
+        """Hold before the chunk at offset: events of messages that end in the chunks sent."""
+        in_packet = sum(made for start, end, made in walked if end <= offset)
+
+        # A longer book message could leave once its layout bytes are in, so no
+        # hold is placed where that reading gives another count.
+        laid = sum(1 for start, end, made in walked
+                   if made and start + 2 + BOOK_BODY[data[start + 2]] <= offset)
+        if laid != in_packet:
+            return
+        self.hold(before + in_packet)
+
+        # Coverage of the chunk just sent
+        base = offset - CHUNK_BYTES
+        for start, end, made in walked:
+            if not made or end > offset or end <= base:
+                continue
+            if start >= base:
+                self.covered.add(("start", start - base))
+            self.covered.add(("end", end - base))
+            if offset == CHUNK_BYTES:
+                self.covered.add(("head", data[start + 2]))
+        if offset == CHUNK_BYTES and walked[0][2] and walked[0][1] > offset:
+            self.covered.add(("head_cross", data[walked[0][0] + 2]))
+        if first > 0 and in_packet > 0:
+            self.covered.add(("first",))
+
+    def packet(self, data, first, holds=()):
         count = int.from_bytes(data[16:18], "big")
+        before = len(self.model.events)
+        walked = self.model.packet(data, first)
         for offset in range(0, len(data), CHUNK_BYTES):
+            if offset // CHUNK_BYTES in holds and offset > 0:
+                self.hold_in_packet(data, first, walked, before, offset)
             piece = data[offset:offset + CHUNK_BYTES]
             sop = int(offset == 0)
             eop = int(offset + CHUNK_BYTES >= len(data))
             value = int.from_bytes(piece, "little")
             self.out.write(f"C {sop} {eop} 0 {first if sop else 0} "
                            f"{count if sop else 0} {len(piece)} {value:064x}\n")
-        self.model.packet(data, first)
 
-    def random_packet(self, mix, max_msgs=12, first_rate=0.3):
+    def random_packet(self, mix, max_msgs=12, first_rate=0.3, hold_rate=0.0):
         data, count = fill_packet(self.rng, self.next_seq, mix, max_msgs)
         first = self.rng.randint(1, count - 1) if count > 1 and self.rng.random() < first_rate else 0
         self.next_seq += count
-        self.packet(data, first)
+        chunks = (len(data) + CHUNK_BYTES - 1) // CHUNK_BYTES
+        holds = set()
+        if hold_rate > 0:
+            holds = {index for index in range(1, chunks) if self.rng.random() < hold_rate}
+        self.packet(data, first, holds)
 
     def skip(self, count=1):
         self.out.write(f"C 0 0 1 0 {count} 0 " + "0" * 64 + "\n")
@@ -319,6 +365,99 @@ def case_rate_mix(case, rng):
     rate_burst(case, rng, "decode_rate_mix", list(BOOK_BODY))
 
 
+def fitting_body(rng, length):
+    """A body of exactly length bytes, a book message when a layout fits."""
+    kinds = [kind for kind in BOOK_BODY if BOOK_BODY[kind] <= length]
+    if kinds and rng.random() < 0.8:
+        kind = rng.choice(kinds)
+        return book_body(rng, kind, length - BOOK_BODY[kind])
+    kind = rng.choice(SKIPPED_TYPES + (unknown_type(rng),))
+    return other_body(rng, kind, length)
+
+
+def placed_packet(rng):
+    """Book messages placed so that whole ones start at chosen offsets of a chunk.
+
+    The first message starts at byte 18 of the head chunk, where only a
+    clear-book of at most 14 bytes ends. Each later step crosses into a chunk,
+    ends at offset 0 to 24 of it and packs whole messages behind, sometimes up
+    to byte 32 exactly. Holds are placed after the head chunk and after most
+    packed chunks.
+    """
+    bodies = []
+    pos = HDR_BYTES
+    holds = {1}
+
+    def add(body):
+        nonlocal pos
+        bodies.append(body)
+        pos += 2 + len(body)
+
+    # HEAD CHUNK
+    if rng.random() < 0.5:
+        add(book_body(rng, CLEAR, 0 if rng.random() < 0.6 else rng.randint(1, 6)))
+    else:
+        kind = rng.choice([ADD, MODIFY, DELETE, EXECUTE])
+        add(book_body(rng, kind, 0 if rng.random() < 0.7 else rng.randint(1, 20)))
+
+    # PACKED CHUNKS
+    for _ in range(rng.randint(1, 6)):
+        if pos > MAX_PKT_BYTES - 5 * CHUNK_BYTES:
+            break
+        target = (pos // CHUNK_BYTES + 1) * CHUNK_BYTES + rng.randint(0, 24)
+        while target - pos < 8:
+            target += CHUNK_BYTES
+        if rng.random() < 0.2:
+            target += CHUNK_BYTES * rng.randint(1, 2)
+        add(fitting_body(rng, target - pos - 2))
+        end = (pos // CHUNK_BYTES + 1) * CHUNK_BYTES
+        while end - pos >= 8:
+            if rng.random() < 0.25:
+                add(fitting_body(rng, end - pos - 2))
+                break
+            kind = rng.choice(list(BOOK_BODY))
+            body = book_body(rng, kind, 0 if rng.random() < 0.8 else rng.randint(1, 6))
+            if 2 + len(body) > end - pos:
+                break
+            add(body)
+        if rng.random() < 0.8:
+            holds.add(end // CHUNK_BYTES)
+
+    # TAIL
+    extra = 0 if rng.random() < 0.7 else rng.randint(1, 40)
+    add(book_body(rng, rng.choice(list(BOOK_BODY)), extra))
+    return bodies, holds
+
+
+def case_hold(case, rng):
+    case.knob("ready", 80)
+    for index in range(300):
+        if index > 0 and rng.random() < 0.2:
+            case.hold(len(case.model.events))
+            case.covered.add(("last",))
+        if rng.random() < 0.15:
+            if rng.random() < 0.5:
+                case.hold(len(case.model.events))
+                case.covered.add(("skip",))
+            for _ in range(rng.randint(1, 2)):
+                case.skip(rng.choice([1, 1, 3, rng.randint(1, 2**16 - 1)]))
+        if rng.random() < 0.5:
+            bodies, holds = placed_packet(rng)
+            first = rng.randint(1, len(bodies) - 1) if rng.random() < 0.25 else 0
+            case.packet(packet(rng, case.next_seq, bodies), first, holds)
+            case.next_seq += len(bodies)
+        else:
+            case.random_packet(MIX, max_msgs=rng.choice([4, 12, 40]), hold_rate=0.3)
+
+    # The stimulus must reach every spot that the rule is about
+    wanted = {("start", offset) for offset in range(5, 25)}
+    wanted |= {("end", CHUNK_BYTES), ("head", CLEAR), ("first",), ("last",), ("skip",)}
+    wanted |= {("head_cross", kind) for kind in (ADD, MODIFY, DELETE, EXECUTE)}
+    missing = sorted(wanted - case.covered)
+    if missing:
+        raise SystemExit(f"hold case misses {missing}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("case")
@@ -351,6 +490,8 @@ def main():
         case_rate_add(case, rng)
     elif name == "rate_mix":
         case_rate_mix(case, rng)
+    elif name == "hold":
+        case_hold(case, rng)
     else:
         raise SystemExit(f"unknown case {name}")
     case.close()

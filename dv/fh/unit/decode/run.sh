@@ -21,7 +21,7 @@ if ! verilator --binary --timing --assert -Wall --x-assign unique --x-initial un
 fi
 
 # CASES
-cases="types:1 random:2 random:3 random:4 long:5 skips:6 stall:7 base_feed:8 feed_stall:10 rate:9 rate_add:11 rate_mix:12"
+cases="types:1 random:2 random:3 random:4 long:5 skips:6 stall:7 base_feed:8 feed_stall:10 rate:9 rate_add:11 rate_mix:12 hold:13"
 passed=0
 failed=0
 for entry in $cases; do

@@ -49,7 +49,7 @@ module tb_fh_decode;
 
   // CASE FILE
   typedef struct {
-    byte   kind;  // C chunk, E base, F feed, M and N measure marks
+    byte   kind;  // C chunk, E base, F feed, H hold, M and N measure marks
     chunk_t chunk;
     seq_t  value;
     int    events;
@@ -127,6 +127,12 @@ module tb_fh_decode;
           step.value = seq_t'(first);
           steps.push_back(step);
         end
+        "H": begin
+          if ($sscanf(line, "H %d %d", first, step.events) != 2 || first < 1 || step.events < 0)
+            $fatal(1, "bad line %s", line);
+          step.value = seq_t'(first);
+          steps.push_back(step);
+        end
         "M": begin
           if ($sscanf(line, "M %d %s", step.events, name) != 2) $fatal(1, "bad line %s", line);
           measure_name = name;
@@ -174,6 +180,8 @@ module tb_fh_decode;
   int cycle;
   bit measuring = 1'b0;
   bit holding = 1'b0;  // o_ev held off while FEED changes
+  bit draining = 1'b0;  // o_ev always ready while the reader holds
+  int holds = 0;
   int measure_first, measure_last, measure_from = 0, measure_to = 0;
   int pulses_event, pulses_skipped, pulses_unknown;
   bit   started = 1'b0;
@@ -203,7 +211,7 @@ module tb_fh_decode;
 
   always @(negedge clk) begin
     if (!rst_n) ev_tready <= 1'b0;
-    else ev_tready <= !holding && (measuring || ($urandom_range(99) < ready_pct));
+    else ev_tready <= !holding && (draining || measuring || ($urandom_range(99) < ready_pct));
   end
 
   always @(posedge clk) begin
@@ -310,6 +318,18 @@ module tb_fh_decode;
           measure_from = steps[i].events;
           measuring = 1'b1;
         end
+        "H": begin
+          draining = 1'b1;
+          repeat (int'(steps[i].value)) tick();
+          if (received != steps[i].events)
+            fail($sformatf(
+                 "hold %0d: expected %0d events, seen %0d", holds, steps[i].events, received));
+          else if (ev_tvalid)
+            fail($sformatf(
+                 "hold %0d: an event beyond the expected %0d is on o_ev", holds, steps[i].events));
+          holds++;
+          draining = 1'b0;
+        end
         "N": measure_to = steps[i].events;
         "C": begin
           while (credits == 0 || (!measuring && $urandom_range(99) < gap_pct)) tick();
@@ -381,8 +401,8 @@ module tb_fh_decode;
         if (rate < 1.0) fail($sformatf("%s %0.4f below one message a cycle", measure_name, rate));
       end
     end
-    $display("RESULT %s errors %0d events %0d cycles %0d", errors == 0 ? "pass" : "fail", errors,
-             received, cycle);
+    $display("RESULT %s errors %0d events %0d cycles %0d%s", errors == 0 ? "pass" : "fail", errors,
+             received, cycle, holds > 0 ? $sformatf(" hold checks %0d", holds) : "");
     $finish;
   end
 
