@@ -155,15 +155,8 @@ class Case:
         self.out.write(f"H {cycles} {expected}\n")
 
     def hold_in_packet(self, data, first, walked, before, offset):
-        """Hold before the chunk at offset: events of messages that end in the chunks sent."""
-        in_packet = sum(made for start, end, made in walked if end <= offset)
-
-        # A longer book message could leave once its layout bytes are in, so no
-        # hold is placed where that reading gives another count.
-        laid = sum(1 for start, end, made in walked
-                   if made and start + 2 + BOOK_BODY[data[start + 2]] <= offset)
-        if laid != in_packet:
-            return
+        """Hold before the chunk at offset: events of the messages the walk can take."""
+        in_packet = sum(made for start, end, made in walked if taken_by(start, end) < offset)
         self.hold(before + in_packet)
 
         # Coverage of the chunk just sent
@@ -363,6 +356,15 @@ def case_rate_add(case, rng):
 
 def case_rate_mix(case, rng):
     rate_burst(case, rng, "decode_rate_mix", list(BOOK_BODY))
+
+
+def taken_by(start, end):
+    """Byte that must be in the window for the walk to take the message.
+
+    That is its last byte, or the first byte of the chunk after the one it
+    starts in when it runs further. Every body here has 6 bytes or more.
+    """
+    return min(end - 1, (start // CHUNK_BYTES + 1) * CHUNK_BYTES)
 
 
 def fitting_body(rng, length):
