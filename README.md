@@ -308,7 +308,7 @@ first book message follows skipped ones.
 | make formal-fh_* | the feed handler's eight proof files at its small size (part of `make formal`), whose checkers are also bound into every top-level case |
 | make fh-gl-synth, make fh-gl-test | synthesis of the feed handler at the reduced size, and its top-level testbench on that netlist and on the RTL at the reduced size with the cases of FH_GL_CASES, 13 by default, each run judged against the model and each case's two runs' beats compared cycle for cycle; `make -j2` runs two at a time (outside CI) |
 | make fh-xcheck-rtl, make fh-xcheck-gl | the four-state reset check of the feed handler in Icarus, from X, on the RTL as Yosys elaborates it and on the netlist, with two short cases (xcheck_basic, and xcheck_drops with the drops and a resync), every output beat and register read judged against the model, and the netlist's beats compared with the RTL run's (outside CI); `make fh-xcheck-fault` runs xcheck_basic on a copy of the netlist with one gate changed, which must fail |
-| make mutants-fh | the feed handler's 30 deliberate test bugs alone (`make mutants` runs them with `qlb_top`'s in one pool of jobs, `make mutants-top` runs `qlb_top`'s alone) |
+| make mutants-fh | the feed handler's 31 deliberate test bugs alone (`make mutants` runs them with `qlb_top`'s in one pool of jobs, `make mutants-top` runs `qlb_top`'s alone) |
 | make fh-sys | the feed handler into `qlb_top`, both at the reduced size, against both models |
 | make model | the two Murphi models of arbitration and recovery (outside CI, Debian package rumur) |
 | make synth SYN_TOP=qlb_fh_top | ASAP7 synthesis and pre-placement timing of the feed handler at full size, or of one of its units (outside CI) |
@@ -333,7 +333,7 @@ column, except where a row names the tree before the skip count fix.
 | request after confirmation | within 4 cycles | 3 cycles | make fh-test (answer_late) |
 | confirmation after opening, one line, ARB_WAIT 2,000 | within ARB_WAIT + 16 | 2,000 cycles | make fh-test (gap_one_line) |
 | longest time without N moving while a gap is confirmed, REQ_RETRIES 3, REQ_TIMEOUT 10,000 | at most 40,016 cycles | 40,003 cycles | make fh-test (answer_none) |
-| unit testbenches | every case passes | 34 passed, 0 failed (arbiter with recovery), 12 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
+| unit testbenches | every case passes | 34 passed, 0 failed (arbiter with recovery), 13 passed, 0 failed (decoder), 3 passed, 0 failed (registers) | make unit-fh_arb, make unit-fh_decode, make unit-fh_cfg |
 | netlist at the reduced size | | 68,572 cells with 18 register-file tiles | make fh-gl-synth |
 | control outputs known after reset from X, RTL as Yosys elaborates it and netlist, reduced size | every control output known, every beat and read as the model expects, the netlist's beats those of the RTL run | known from the first edge in reset through 4,869 cycles of xcheck_basic (134 events, 1 request, 60 reads) and 5,683 cycles of xcheck_drops (103 events, 60 reads) on both, all as the model expects, and 244 and 204 beat lines of the netlist the same as the RTL run's, cycle included, with netlist runs of 121 s and 145 s | make fh-xcheck-rtl, make fh-xcheck-gl |
 | the netlist comparison with one gate changed | fails | fails at the first differing event, edge 556 (order ID bit 0) | make fh-xcheck-fault |
@@ -376,6 +376,7 @@ says whether it misses one of the customer's requirements.
 | The progress proof holds for small settings | no | `fh_progress` proves the gap bounds by induction for ARB_WAIT and REQ_TIMEOUT up to 15 cycles with up to 15 retries, and for ARB_WAIT and REQ_TIMEOUT of 0 with any number of retries. With both limits at 31 the proof took 4 min 29 s, over the time a task may take in CI. The same checker runs in every top-level case at the case's settings. |
 | The loss counters are proved in two parts | no | `fh_account` proves that every loss the arbiter reports covers exactly its jump of N, and `fh_regs` that GAPS_LOST, MSGS_LOST, LOST_FIRST and LOST_COUNT follow the reported losses. The two are joined at the arbiter's loss outputs. |
 | Rules the top-level host cannot reach | no | The top-level cases read held and live 64-bit high words under traffic (`wide_hold_traffic`), reset values, unmapped words during traffic, STATUS during open gaps (`status_gap`), writes with low strobes on every writable 32-bit register and SESSION_HI, and a read and a write of one register at once (`meet_read_write`), each against the model. A counter clear meeting a count and an IRQ clear meeting a new source are swept one cycle a round (`meet_counter_clear`, `meet_irq_clear`), and a read after each round may return the model's value for the write before or after the count. The ports do not show the cycle in which a count reaches its register, so a counter that reads 1 after meeting its clear in one cycle cannot be told from a count one cycle later. That rule, writes of a 64-bit low word with a strobe low, and saturation at 2^32 counts are tested only by `make unit-fh_cfg` and the `fh_regs` proof. That an IRQ bit stays set when its clear meets a new source is shown by the cover point `host_irq_clear_held` in `make fh-coverage`, not by a read, and IRQ clears meeting LOST or OVERFLOW are not made. Line R's overflow drop, which R never makes because it lowers TREADY instead, is the one coverage point left unreached. |
+| Walk timing the top-level cases cannot see | no | A decoder whose walk waits a cycle for the chunk behind a message that ends in the head chunk gives the same events, requests and register values at the ports of `qlb_fh_top`, and its latency stays inside 16 cycles, because the reader sends a packet's chunks in consecutive cycles. The top-level cases judge timing only against the targets, so no case of `make fh-test` fails on it (the placed test bug `fh_dec_fit_offset`). The decoder unit testbench's `hold` case checks when the walk takes each message (make unit-fh_decode). |
 | The latency target is missed behind skipped messages | yes, 16 cycles from the last beat of a packet to its first event | The decoder walks one message a cycle, as planned, and a message that runs on past the next 32-byte chunk takes about a cycle for each chunk boundary it crosses. A packet whose first book message follows n skipped messages (non-book or unknown types) of up to 32 bytes therefore gives its first event 12 + n or 13 + n cycles after its last beat, by the phase of the arbiter's decisions: 44 and 45 cycles for 32 skipped messages, 60 and 61 for 48, 76 and 77 for 64. A skipped message takes at least 8 bytes, so a 1,472-byte packet holds at most 180 of them ahead of an 8-byte clear-book, which gives 192 and 193 cycles. These figures were measured by `make fh-case` on cases written for the purpose, which are not in the suite. In the suite, `latency_leading_skipped` takes 49 cycles behind trade messages of up to 1,172 bytes and stays as a known failure (make fh-test). A packet that starts with a book message takes 14 cycles (latency_idle). |
 | The feed handler's netlist runs a chosen set of cases | no | `make fh-gl-test` runs 13 generator cases written again at the reduced size: a reset under traffic, two kinds of resync, every drop reason, overflow, both hold guards, retries with a loss after the last, a retried request answered twice and backpressure on `o_ev`. `make fh-xcheck-gl` runs two short four-state cases (xcheck_basic and xcheck_drops, 4,869 and 5,683 cycles), because Icarus runs the netlist at about 30 cycles a second. The other generator cases, the loose and stress cases are not run on a netlist. Two cases with a long consumer stall (fh4_hold_stall, fh1_answer_twice) cannot be written at the reduced size, because the model does not follow that backpressure. The four-state testbench takes no reset under traffic, host read during traffic or consumer stall. `make fh-xcheck-rtl` runs the RTL as Yosys elaborates it, so a front-end fault common to it and synthesis is caught only by the model check. The measure probes of the testbench resolve on the netlist only because synthesis keeps the hierarchy. |
 | A packet ahead on R holds the answers behind it | no, the interface note states it | A head on R whose sequence is above N is held, so a packet sent unasked far ahead on R keeps the answers queued behind it from being taken. By the rules of the interface note, a gap below it then closes only through late copies on A or B or as a loss after the retries, and N passing the held head makes it a duplicate. |
