@@ -194,7 +194,7 @@ reference model.
 | rebuild add queue against its own cycle model | | 145,304 checks at full size, 140,586 at the small size and 129,291 at the reduced size, 0 failed | make unit-ot_addq |
 | RTL line and branch coverage of the top-level cases | 90% | lines 98.6% (726 of 736), branches 96.3% (1,117 of 1,160), over 84 cases | make coverage |
 | functional cover points of the test plan | every point hit, or listed with its reason | 51 of 51 hit, none listed | make coverage |
-| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 30 in one pool of one job a core, 487 s in the CI run below | make mutants |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 1 survived and waived (slide_started_reset), 0 errors; with the feed handler's 31 in one pool of one job a core, 206 s in the CI run below | make mutants |
 | formal proofs | every proof passes | every task of the 13 proofs passed (28 tasks) | make formal |
 | worst setup slack before placement, slow corner, units alone at full size | at least 0 ps at 450 MHz, and 222 ps (10% of the period) by the block's own rule | 329.0 ps (ladder), 363.0 ps (scheduler), 553.2 ps (order table), 627.3 ps (mid and log), 762.2 ps (best), 865.0 ps (delta), 927.3 ps (ingress), 1,356.1 ps (cfg), every unit mapped with the flow's speed script. The scheduler has 560,819 cells and 64 macros, and its worst path is the block-wide strike update | make synth, make synth SYN_TOP=qlb_sched |
 | worst setup slack before placement, slow corner, whole block | at least 0 ps at 450 MHz | 343.3 ps (1,424,549 cells, 2,538 RAM macros, no failing endpoint; worst path in the ladder's slide age matrix, worst between units 651.8 ps from the order table to the ladder), in 86 min 49 s with 2 unit runs side by side | make synth |
@@ -207,7 +207,7 @@ reference model.
 | netlist against the RTL run and the model, reduced size | every control output known, the RTL run's beats, cycle included, and every beat and register read as the model expects | every control output known from the first edge in reset through 10,726 cycles, on 241,852 cells with 50 macros (the netlist before the 16-entry add queue of the reduced order table; make xcheck-rtl was rerun on the RTL after it and passed), and 802 beat lines the same as the RTL run, cycle included (224 events, 216 level beats, 107 delta beats with 138 deltas, 52 reads, 201 write responses), all as the model expects, worst delta error 3.1e-5, in 18 min 47 s | make gl-synth, make xcheck-gl |
 | the netlist comparison with one gate of the level path changed | fails | fails at the first differing level beat, cycle 86 (best bid 1101 for 1100) | make xcheck-fault |
 | layout at the reduced size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | On this tree, with minimum port delays, so hold is checked at every port: qlb_delta closes with 31,497 of 31,497 nets routed, 0 violations, setup 596.8 and 1,184.4 ps, hold 84.3 and 15.7 ps at WC and BC, and hold from its inputs 173.8 and 77.3 ps (31,099 cells, 6 macros, 3,973 of them hold buffers, utilization 42.7%, 1 h 23 min, 10.1 GB). qlb_ingress closes with 29,737 of 29,737 nets routed, 0 violations, setup 588.1 and 997.7 ps, hold 101.0 and 48.7 ps, hold from its inputs 149.6 and 64.6 ps (29,565 cells, 5,668 hold buffers, utilization 45.6%, 1 h 23 min, 9.0 GB). qlb_cfg closes with 13,759 of 13,759 nets routed, 0 violations, setup 1,063.1 and 1,452.8 ps, hold 89.5 and 44.0 ps, hold from its inputs 89.5 and 47.6 ps (13,621 cells, 1,569 hold buffers, utilization 44.1%, 35 min, 5.1 GB). qlb_best closes with 36,488 of 36,488 nets routed, 0 violations, setup 655.1 and 1,197.0 ps, hold 69.0 and 15.7 ps, hold from its inputs 172.7 and 74.0 ps (36,157 cells, 2 macros, 8,937 hold buffers, utilization 47.1%, 2 h 7 min, 10.7 GB). qlb_mid_log closes with 11,853 of 11,853 nets routed, 0 violations, setup 636.8 and 1,265.9 ps, hold 67.7 and 35.5 ps, hold from its inputs 67.7 and 35.5 ps (11,756 cells, 680 hold buffers, utilization 41.3%, 1 h 23 min, 4.2 GB). qlb_sched closes with 49,240 of 49,240 nets routed, 0 violations, setup 48.3 and 741.1 ps, hold 64.5 and 30.0 ps, hold from its inputs 181.6 and 72.5 ps (48,904 cells, 4 macros, 7,292 hold buffers, utilization 44.1%, 3 h 0 min, 15.4 GB). Its worst setup path at WC runs from an input port through the hold buffers of the port hold repair to an output port. The ladder and the order table have no closed layout (see the known issues) | make pnr-qlb_delta, make pnr-qlb_ingress, make pnr-qlb_cfg, make pnr-qlb_mid_log, make pnr-qlb_best, make pnr-qlb_sched |
-| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | Passed in 58 min 18 s on a clean clone of this tree before the layout and notes commits, beside the scheduler's detailed route, so the time is not that of an idle machine, which was not measured on this tree. The last idle run, on the tree before the two slots a book, took 32 min 58 s. It gave 84 and 100 top-level cases passed in the coverage runs with latency_leading_skipped failing as listed, every unit test passed, 48 proof tasks passed, and 60 of 61 test bugs killed and 1 waived (627 s) | .ci/run |
+| CI run of `bash .ci/run` on a clean clone | aim of 30 minutes | Passed in 17 min 47 s on a clean clone of this tree before its last notes commit, with nothing else running. The longest task was the sched_order prove, at 17 min 37 s. It gave 84 and 100 top-level cases passed in the coverage runs with latency_leading_skipped failing as listed, every unit test passed, 48 proof tasks passed, and 61 of 62 test bugs killed and 1 waived (206 s) | .ci/run |
 
 ## Formal proofs
 
@@ -323,7 +323,7 @@ column, except where a row names the tree before the skip count fix.
 | line and branch coverage of `rtl/fh` over every top-level case | 90% of lines and of branches | 99.6% of lines and 100% of branches, with the exclusions of `dv/fh/cov/exclusions.txt` | make fh-coverage |
 | cover points of the feed handler's test plan | every point reached | 67 of 67, none listed as a known miss | make fh-coverage |
 | proofs at the small size | every task passes | 8 proof files, 20 tasks passed: order, accounting, progress and registers by induction, ring ownership by induction on the 16-word line with and without TREADY, the 64-word A and B ring bounded at 18 steps, the event sequence bounded at 9 steps in the small and reduced builds | make formal |
-| deliberate test bugs, 30 on drawn lines, each against one unit test or a list of top-level cases | every survivor gets a test or is shown equivalent, at most two waived | 30 killed, 0 survived, 0 errors, none waived (make mutants in CI), and 462 s alone with 4 jobs (make mutants-fh) | make mutants, make mutants-fh |
+| deliberate test bugs, 30 on drawn lines and 1 placed, each against one unit test or a list of top-level cases | every survivor gets a test or is shown equivalent, at most two waived | 31 killed, 0 survived, 0 errors, none waived (make mutants in CI). The 30 drawn ones took 462 s alone with 4 jobs (make mutants-fh), before the placed row was added | make mutants, make mutants-fh |
 | both lines at one beat every cycle, output ready | no backpressure, no drop | 0 drops on A and B (dual_rate_skew0, dual_rate_skew_a_lags, dual_rate_skew_b_lags) | make fh-test |
 | identical lines at full rate with skews of 0, 700 and 3,000 cycles | every message once, in order, no request | exact against the model, no request | make fh-test (dual_rate_*) |
 | last beat of an in-order packet on an idle block to the first event's TVALID | at most 16 cycles | 14 cycles for a packet that starts with a book message (latency_idle), and 49 cycles where the first book message follows skipped ones (latency_leading_skipped, a listed known failure) | make fh-test (latency_idle, latency_leading_skipped) |
@@ -390,7 +390,7 @@ says whether it misses one of the customer's requirements.
 | The netlist is tested on one case in Icarus only | no | `make xcheck-gl` runs `reduced_basic` on the netlist from X and judges every beat against the model and the RTL run, but the slide rules of the top-level checkers are not applied (that case has no slide), and the L, F and C rules are never exercised. The RTL run goes through the same Yosys front end as synthesis, so only the model check would catch a front-end fault common to both. `make gl-test` (Verilator on the netlist) did not finish elaborating an earlier 358,355-cell netlist in 50 minutes and was not run on this release. |
 | The four-state check runs at the reduced size, and on the RTL through Yosys | no | Icarus 13 does not parse the RTL, even with -g2012, so `make xcheck-rtl` runs the RTL as Yosys elaborates it (`read_slang`, `proc -noopt`, `write_verilog`), without assertions. Its multiplexers give X where an RTL simulator would take an else branch. Verilator, which runs every other case, is two-state. |
 | The stamp proofs assume the best tracker's fold rule | no | The environment of sched_order, delta_bank and sched_bound lets a bests-only token carry the newest sequence of its book's feed again, as the best tracker sends it, provided the token leaves the mid of a book that has one as it is (`m_bests_mid`). That is the tracker's rule that a fold changes a book's bests only by ending a side's wait, when the book has no mid. No proof shows the rule. The testbench checks it in every case, and the refresh it brings is run by refresh_fold_mid, soak_slides and the slide cases. With the token free to change a mid, sched_order fails `a_same_stamp` at step 11 with two dispatches of a strike under one stamp and two ln S, whose results the delta port could emit as two beats with one sequence. The fold check of the ladder is not in any proof either, because the proofs read the RTL with its assertions for simulation left out, and it is tested by the ladder unit test and fold_full_level. |
-| The sched_order proof runs over the time of a CI task | no | The prove task passes depth 15 in 16 min 18 s in `make -j3 formal` at a load of 5 to 9, twice the 8 minutes a task may take in CI, and step 14 takes most of it. Run on its own on the same RTL it took 10 min 48 s with the environment from before bests-only tokens could repeat a sequence and 19 min 37 s with the current one, at loads of 5 to 30. CI starts it first, and the whole formal run took 18 min 48 s. |
+| The sched_order proof runs over the time of a CI task | no | The prove task passes depth 15 in 16 min 18 s in `make -j3 formal` at a load of 5 to 9, twice the 8 minutes a task may take in CI, and step 14 takes most of it. Run on its own on the same RTL it took 10 min 48 s with the environment from before bests-only tokens could repeat a sequence and 19 min 37 s with the current one, at loads of 5 to 30. CI starts it first. In the idle CI run of this tree it took 17 min 37 s, and the whole of `.ci/run` 17 min 47 s. |
 | The level proof does not reach a slide's folds | partly, the proof "a symbolic level's aggregate equals the sum of its live orders" is bounded and leaves out folds | `level` is bounded at 13 steps, the most that decides within the CI budget (step 13 alone ran over 10 minutes with yices, and bitwuzla and boolector were no faster). A slide accepted in the first slot is still in its walk at step 13, so rebuild adds, quiet sums and folds are checked only by the same checker bound into the testbench, which tracks every level of every case. Its cover task reaches a fold at step 25. No assumption removes a feature. |
 | Stamp order and the dirty-strike bound are each two proofs | no, together they give the stated bound | `sched_order` and `delta_stamp`, and `sched_bound` and `delta_port`, are joined at the dispatch port, because a run of qlb_sched and qlb_delta together did not reach a second beat of a strike within 5 minutes. `delta_bank` starts at the scheduler's host write port, because with qlb_cfg and its AXI4-Lite handshakes in the model its cover was not reached within 28 steps. The bound holds for a refresh that starts with the delta unit idle and no sched command queued, while the host is quiet (`m_quiet`), and is checked for refreshes that start by step 14. In the testbench the bound checker follows one strike a case (strike 0, or the one in the case's plusargs file) with the full-size bound of a 4,096-strike chain and does not count cycles in which the delta consumer holds the credits, so it finds a strike that is never dispatched, not a late one. The quiet cases keep the block idle long enough for it to fire, and a planted fault that never dispatches the followed strike fails both of them. |
 | Formal proofs that read internal signals | no | The best, commit, level, delta and cfg_count checkers read a few internal signals of their units through `bind`, so a rename there must be followed in the checker. The best proof cuts the level and snapshot FIFO storage, so the bests and flags of a beat at the level port are not in it. The commit proof takes the sequence verdict and subscription match from the slot, and a FULL refusal from the table's count. |
