@@ -159,12 +159,13 @@ two chunks hold every field of a book layout. The rest of a long message is
 popped as it arrives. So a message that ends in the head chunk never waits for
 the chunk behind it. Bodies shorter than 6 bytes, which no book layout has, are
 the exception. One that starts after byte 24 of a chunk that is not its
-packet's last waits for the next chunk. The decoder returns a credit for every chunk that leaves its window. It moves
-a message on only while the event FIFO has a free entry for it, counting the
-events in its own pipeline, so backpressure on ``o_ev`` stops the window and
-then the reader. It numbers the events and counts events, skipped and unknown
-messages. A skip chunk adds its ``count`` to the event sequence, in the same
-64-bit add that steps it by one for an event.
+packet's last waits for the next chunk. The decoder returns a credit for every
+chunk that leaves its window. It moves a message on only while the event FIFO
+has a free entry for it, counting the events in its own pipeline, so
+backpressure on ``o_ev`` stops the window and then the reader. It numbers the
+events and counts events, skipped and unknown messages. A skip chunk adds its
+``count`` to the event sequence, in the same 64-bit add that steps it by one
+for an event.
 
 Registers
 ---------

@@ -71,6 +71,15 @@ def packet(rng, seq, bodies):
     return bytes(data)
 
 
+def taken_by(start, end):
+    """Byte that must be in the window for the walk to take the message.
+
+    That is its last byte, or the first byte of the chunk after the one it
+    starts in when it runs further. Every body here has 6 bytes or more.
+    """
+    return min(end - 1, (start // CHUNK_BYTES + 1) * CHUNK_BYTES)
+
+
 def fill_packet(rng, seq, mix, max_msgs):
     bodies = []
     size = HDR_BYTES
@@ -356,15 +365,6 @@ def case_rate_add(case, rng):
 
 def case_rate_mix(case, rng):
     rate_burst(case, rng, "decode_rate_mix", list(BOOK_BODY))
-
-
-def taken_by(start, end):
-    """Byte that must be in the window for the walk to take the message.
-
-    That is its last byte, or the first byte of the chunk after the one it
-    starts in when it runs further. Every body here has 6 bytes or more.
-    """
-    return min(end - 1, (start // CHUNK_BYTES + 1) * CHUNK_BYTES)
 
 
 def fitting_body(rng, length):
